@@ -1,0 +1,27 @@
+// ============================================================================
+// lyr_event_if.sv : event reports to the log
+// ============================================================================
+
+interface lyr_event_if;
+  import lyr_pkg::*;
+
+  event_t ev_regs;
+  event_t ev_telem;
+  event_t ev_proxy;
+  event_t ev_limit;
+  event_t ev_climb;
+  event_t ev_therm;
+  event_t ev_droop;
+  event_t ev_dvfs;
+
+  modport regs  (output ev_regs);
+  modport telem (output ev_telem);
+  modport proxy (output ev_proxy);
+  modport limit (output ev_limit);
+  modport climb (output ev_climb);
+  modport therm (output ev_therm);
+  modport droop (output ev_droop);
+  modport dvfs  (output ev_dvfs);
+  modport log   (input ev_regs, ev_telem, ev_proxy, ev_limit, ev_climb, ev_therm, ev_droop, ev_dvfs);
+
+endinterface

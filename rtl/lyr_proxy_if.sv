@@ -1,0 +1,20 @@
+// ============================================================================
+// lyr_proxy_if.sv : power proxy estimates
+// ============================================================================
+
+interface lyr_proxy_if;
+  import lyr_pkg::*;
+
+  logic                        rail_est_valid;
+  pwr_t                        rail_est;
+  logic [NUM_CLUSTERS-1:0]     cluster_valid;
+  pwr_t [NUM_CLUSTERS-1:0]     cluster_pwr;
+  logic [15:0]                 scale;
+
+  modport proxy (output rail_est_valid, rail_est, cluster_valid, cluster_pwr, scale);
+  modport limit (input rail_est_valid, rail_est);
+  modport climb (input rail_est_valid, rail_est, cluster_valid, cluster_pwr);
+  modport log   (input cluster_valid, cluster_pwr);
+  modport regs  (input rail_est, cluster_pwr, scale);
+
+endinterface
