@@ -1,0 +1,171 @@
+..
+   ===========================================================================
+   design_review.rst : review findings, fixes and covering tests
+   ===========================================================================
+
+####################################
+Lyrebird-PMC design review
+####################################
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case.
+The fix is in the design and the specification. The last column names the test
+that covers the finding, or says that the unit is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The climber pulls its base code down to the grant, which includes its
+       own − half, so the base loses δ every pair and drifts to the floor.
+     - High
+     - The base is pulled down only to the lowest of the limiter, thermal and
+       overcurrent ceilings and FMAX.
+     - Planned (climber).
+   * - R2
+     - A phase test of T+·f− against T−·f+ differs by 2δ/f for a steady
+       memory-bound cluster, so a threshold either discards every pair or
+       misses real phase changes.
+     - High
+     - Band test of the throughput ratio between 1 and f_hi/f_lo, widened by
+       a threshold, per cluster and pair to pair. A flagged cluster's pair is
+       discarded and the rail term dropped for all.
+     - Planned (climber).
+   * - R3
+     - The regulator output sits below its setpoint by the load line, so a
+       loaded cluster runs above the table frequency for the real voltage.
+     - High
+     - The commanded code is the table code plus LL_GUARD_C, sized for the
+       current limit. Entries whose guarded code passes 255 are not used.
+     - ``r3_max_current`` and the plant invariant checker in every top-level
+       test.
+   * - R4
+     - Rail powers added in raw sample codes with different current steps,
+       and a 16-bit sum that wraps at high load and releases the ceiling.
+     - High
+     - Per-rail gain into one power unit. Sums, limits and windows are 18-bit
+       and saturating.
+     - ``unequal_rail_gains_full_scale``.
+   * - R5
+     - The fast ceiling keeps falling while the lagging window is over the
+       cap, so a 10% cap cut drives power 26% below the cap.
+     - Medium
+     - The ceiling falls only while both the window and the latest sample are
+       above the limit less the margin, then holds while the window decays.
+     - ``cap_step`` (undershoot reported).
+   * - R6
+     - Energy-efficiency mode following throughput per watt drives a
+       memory-bound cluster far below its knee.
+     - High
+     - A cluster steps down only while its throughput elasticity is below κ.
+     - Planned (climber).
+   * - R7
+     - A climb sized for 30 pairs plus filter lag, step shrink and a discarded
+       first pair takes about 40 pairs, past the 60-epoch budget.
+     - High
+     - Climb across the range within 12 pairs, grow the step only while raw
+       and filtered signs agree, keep 15 pairs for settling.
+     - Planned (climber).
+   * - R8
+     - An urgent 0.5% trim hops to VCO/2, halving the cluster clock for a
+       relock time.
+     - Medium
+     - Hop only for cuts to VCO/2 or below and on overcurrent or trip. A
+       smaller urgent cut relocks with the throttle bridge until the
+       acknowledge.
+     - ``small_urgent_cut_bridge``.
+   * - R9
+     - After a retry, the retry's late acknowledge is taken for the next
+       command, so clocks rise while the rail still slews.
+     - High
+     - Unanswered issues are counted per rail. A new code waits until all are
+       answered or the drain time has passed. A timeout of the safe command is
+       a final fault.
+     - ``reg_r9_late_ack_then_raise``.
+   * - R10
+     - Reset during a relock: the old relock's acknowledge arrives after
+       enable and is taken for the safe request, and the rail drops under a
+       fast cluster.
+     - High
+     - A quiet period with acknowledges dropped on enable, then every cluster
+       at the table top with an unknown VCO and every rail at code 0 until the
+       safe point is acknowledged.
+     - ``reset_mid_relock_enable_next_cycle``,
+       ``reset_mid_regcmd_enable_next_cycle``.
+   * - R11
+     - One clock timeout leaves the sequencer busy forever and a safe-point
+       entry never lowers the rails.
+     - Medium
+     - Busy is judged per cluster. A faulted cluster is left out, and the safe
+       point lowers the rails as far as that cluster allows and reports
+       partial.
+     - ``clk_timeout_running``, ``clk_timeout_during_safe_entry``.
+   * - R12
+     - With stale telemetry and an unacknowledged raise, the proxy computes at
+       the lower voltage and the limiter lets power pass the cap.
+     - Medium
+     - While stale, the proxy uses the higher of the acknowledged and the
+       outstanding voltage code.
+     - Planned (proxy).
+
+2 Second review
+===============
+
+A second reading of the plan found the cases below. Each was worked through
+against the specification. The fix is in the specification and in the design
+from its first version.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - After a retry with one issue never answered, the rule for a new code
+       either never allows one (the rail freezes, even for the safe point) or,
+       read loosely, takes the retried command's late acknowledge for the next
+       code.
+     - High
+     - A drain timer per rail, reloaded at every issue and acknowledge. A new
+       code is sent only when every issue is answered or the drain time has
+       passed. The drain time must exceed the latest possible acknowledge.
+     - ``reg_retry_one_ack_lost``.
+   * - S2
+     - In fixed mode a slow-window limit below the fixed point's power is
+       never enforced, because λ only steers the climber and the ceiling
+       watched the fast window alone.
+     - High
+     - The ceiling watches all three windows and the current, each with its
+       own limit and guard band, and releases only when none is over.
+     - ``mid_slow_limits_fixed``.
+   * - S3
+     - After a large cap cut the ceiling stops falling once the sample is
+       below the limit less the guard band, and the lagging fast window then
+       takes about three time constants to cross the cap.
+     - Medium
+     - The ceiling falls until the sample is below the limit by the larger of
+       the guard band and a quarter of the window's overshoot. With an
+       immediate response the window then crosses the limit after
+       ln 5 ≈ 1.6 time constants.
+     - ``cap_step``.
+   * - S4
+     - A divider hop from a VCO code with shifted-out bits set runs the
+       cluster above its recorded code, so the rail is lowered under it.
+     - High
+     - The sequencer counts a hopped cluster at ceil(VCO / 2^k) in every V/F
+       check and in the rail target, and at the code plus one while the VCO
+       code is unknown and the code is below 128.
+     - ``hop_inexact_vco``.
