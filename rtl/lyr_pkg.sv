@@ -89,6 +89,9 @@ package lyr_pkg;
   localparam vcode_t VCODE_MAX   = '1;
   localparam pwr_t   PWR_MAX     = '1;
 
+  // Reset value of SAFE.FCODE, also the reset value of freq_code
+  localparam fcode_t SAFE_FCODE_RESET = 8'h10;
+
   typedef struct packed {
     vcode_t vcode;
     fcode_t fcode;
@@ -316,6 +319,7 @@ package lyr_pkg;
   localparam logic [7:0] EV_SAFE_EXIT      = 8'h73;
   localparam logic [7:0] EV_CLK_FAULT      = 8'h74;
   localparam logic [7:0] EV_UNEXP_ACK      = 8'h75;
+  localparam logic [7:0] EV_CLK_TRANS      = 8'h76;
 
   // --------------------------------------------------------------------------
   // Helpers
