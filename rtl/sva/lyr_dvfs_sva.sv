@@ -1,0 +1,230 @@
+// ============================================================================
+// lyr_dvfs_sva.sv : sequencer handshake and ordering checks
+// ============================================================================
+
+module lyr_dvfs_sva
+  import lyr_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input fcode_t    [NUM_CLUSTERS-1:0] freq_code,
+    input logic      [NUM_CLUSTERS-1:0] freq_req,
+    input logic      [NUM_CLUSTERS-1:0] freq_ack,
+    input logic      [   NUM_RAILS-1:0] reg_cmd_valid,
+    input vcode_t    [   NUM_RAILS-1:0] reg_vcode,
+    input logic      [   NUM_RAILS-1:0] reg_ack,
+    input fcode_t    [NUM_CLUSTERS-1:0] fcode_ack,
+    input fcode_t    [NUM_CLUSTERS-1:0] fcode_held,
+    input fcode_t    [NUM_CLUSTERS-1:0] req_eff,
+    input logic      [NUM_CLUSTERS-1:0] clk_fault,
+    input logic      [NUM_CLUSTERS-1:0] bridge_req,
+    input vcode_t    [   NUM_RAILS-1:0] vcode_ack,
+    input vcode_t    [   NUM_RAILS-1:0] vcode_out,
+    input logic      [   NUM_RAILS-1:0] rail_busy,
+    input logic                         quiet,
+    input logic      [            15:0] drain,
+    input vcode_t                       guard,
+    input vf_table_t                    vf
+);
+
+  // --------------------------------------------------------------------------
+  // Reference table lookups
+  // --------------------------------------------------------------------------
+  function automatic fcode_t fmax_at(input vcode_t code);
+    fcode_t result;
+    result = '0;
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      if (({1'b0, vf[j].vcode} + {1'b0, guard}) <= {1'b0, code}) begin
+        result = vf[j].fcode;
+      end
+    end
+    return result;
+  endfunction
+
+  vcode_t compute_floor;
+  fcode_t fmax_floor_ref;
+  fcode_t fmax_command_ref;
+  logic   held_fit_command;
+
+  always_comb begin
+    compute_floor = vcode_ack[RAIL_COMPUTE];
+    if (rail_busy[RAIL_COMPUTE] && (vcode_out[RAIL_COMPUTE] < vcode_ack[RAIL_COMPUTE])) begin
+      compute_floor = vcode_out[RAIL_COMPUTE];
+    end
+    fmax_floor_ref   = fmax_at(compute_floor);
+    fmax_command_ref = fmax_at(reg_vcode[RAIL_COMPUTE]);
+    held_fit_command = 1'b1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (fcode_held[c] > fmax_command_ref) begin
+        held_fit_command = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Clock handshakes
+  // --------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    a_code_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) freq_req[c] |=> (!freq_req[c] || $stable(
+        freq_code[c]
+    )))
+    else $error("cluster %0d: freq_code changed while freq_req high", c);
+
+    a_req_holds_for_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (freq_req[c] && !freq_ack[c]) |=> freq_req[c])
+    else $error("cluster %0d: freq_req fell without freq_ack", c);
+
+    a_no_req_while_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!freq_req[c] && freq_ack[c]) |=> !freq_req[c])
+    else $error("cluster %0d: freq_req rose while freq_ack high", c);
+
+    a_raise_fits_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+        freq_req[c]
+    ) && (freq_code[c] > fcode_ack[c])) |-> (req_eff[c] <= $past(
+        fmax_floor_ref
+    )))
+    else
+      $error(
+          "cluster %0d: increase to %0d above the table at the compute floor",
+          c,
+          $sampled(
+              req_eff[c]
+          )
+      );
+
+    a_fault_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (clk_fault[c] && !freq_req[c]) |=> !freq_req[c])
+    else $error("cluster %0d: request issued with a clock fault", c);
+
+    a_quiet_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n) (quiet && !freq_req[c]) |=> !freq_req[c])
+    else $error("cluster %0d: request issued during the quiet period", c);
+
+    c_hop_request :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+        freq_req[c]
+    ) && (req_eff[c] != freq_code[c]) && (freq_code[c] < fcode_ack[c]));
+
+    c_clock_fault :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(clk_fault[c]));
+
+    c_bridge :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(bridge_req[c]));
+  end
+
+  // --------------------------------------------------------------------------
+  // Regulator commands
+  // --------------------------------------------------------------------------
+  // Unanswered commands and the cycles since the last command or answer are
+  // counted here from the pins, independently of the rail controller. The
+  // count is dropped once the drain time has passed, as the rail does.
+  localparam int unsigned SINCE_W = 22;
+
+  logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] shadow_issued_q;
+  logic   [NUM_RAILS-1:0][    SINCE_W-1:0] since_q;
+  vcode_t [NUM_RAILS-1:0]                  last_code_q;
+  logic   [  SINCE_W-1:0]                  drain_cycles;
+
+  assign drain_cycles = SINCE_W'(drain) << 4;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (!rst_n || quiet) begin
+        shadow_issued_q[r] <= '0;
+      end else if (reg_cmd_valid[r] && !(reg_ack[r] && (shadow_issued_q[r] != '0))) begin
+        shadow_issued_q[r] <= shadow_issued_q[r] + 1'b1;
+      end else if (!reg_cmd_valid[r] && reg_ack[r] && (shadow_issued_q[r] != '0)) begin
+        shadow_issued_q[r] <= shadow_issued_q[r] - 1'b1;
+      end else if (since_q[r] >= drain_cycles) begin
+        shadow_issued_q[r] <= '0;
+      end
+
+      if (!rst_n) begin
+        since_q[r]     <= '0;
+        last_code_q[r] <= '0;
+      end else if (reg_cmd_valid[r] || reg_ack[r]) begin
+        since_q[r] <= '0;
+      end else if (since_q[r] != '1) begin
+        since_q[r] <= since_q[r] + 1'b1;
+      end
+
+      if (rst_n && reg_cmd_valid[r]) begin
+        last_code_q[r] <= reg_vcode[r];
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    a_cmd_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_valid[r] |=> !reg_cmd_valid[r])
+    else $error("rail %0d: reg_cmd_valid high for two cycles", r);
+
+    a_one_code_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_cmd_valid[r] && (reg_vcode[r] != last_code_q[r]))
+        |-> ((shadow_issued_q[r] == '0) || (since_q[r] >= drain_cycles)))
+    else
+      $error(
+          "rail %0d: new code %0d with %0d commands unanswered",
+          r,
+          $sampled(
+              reg_vcode[r]
+          ),
+          $sampled(
+              shadow_issued_q[r]
+          )
+      );
+
+    a_quiet_no_command :
+    assert property (@(posedge clk) disable iff (!rst_n) quiet |=> !reg_cmd_valid[r])
+    else $error("rail %0d: command issued during the quiet period", r);
+
+    c_retry :
+    cover property (@(posedge clk) disable iff (!rst_n) reg_cmd_valid[r] && $past(rail_busy[r]));
+  end
+
+  // --------------------------------------------------------------------------
+  // Compute lowering
+  // --------------------------------------------------------------------------
+  a_lower_fits_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_cmd_valid[RAIL_COMPUTE] && (reg_vcode[RAIL_COMPUTE] < vcode_ack[RAIL_COMPUTE]))
+      |-> held_fit_command)
+  else
+    $error(
+        "compute rail lowered to %0d above a held cluster code", $sampled(reg_vcode[RAIL_COMPUTE])
+    );
+
+  c_compute_lowering :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    reg_cmd_valid[RAIL_COMPUTE] && (reg_vcode[RAIL_COMPUTE] < vcode_ack[RAIL_COMPUTE]));
+
+endmodule
+
+bind lyr_dvfs lyr_dvfs_sva u_dvfs_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .freq_code    (freq_code),
+    .freq_req     (freq_req),
+    .freq_ack     (freq_ack),
+    .reg_cmd_valid(reg_cmd_valid),
+    .reg_vcode    (reg_vcode),
+    .reg_ack      (reg_ack),
+    .fcode_ack    (fcode_ack),
+    .fcode_held   (fcode_held),
+    .req_eff      (req_eff),
+    .clk_fault    (clk_fault),
+    .bridge_req   (bridge_req),
+    .vcode_ack    (vcode_ack),
+    .vcode_out    (vcode_out),
+    .rail_busy    (rail_busy),
+    .quiet        (quiet),
+    .drain        (cfg.dvfs_cfg.reg_drain),
+    .guard        (guard_c),
+    .vf           (cfg.vf[RAIL_COMPUTE])
+);
