@@ -1,0 +1,307 @@
+// ============================================================================
+// lyr_limit_sva.sv : limiter checks and register enable census
+// ============================================================================
+
+module lyr_limit_sva
+  import lyr_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      enable,
+    input logic                      pwr_valid,
+    input fcode_t                    ceil_floor,
+    input lambda_t                   lambda_min,
+    input lambda_t                   lambda_max,
+    input fcode_t                    ceiling,
+    input logic                      ceil_active,
+    input lambda_t                   lambda,
+    input logic                      lambda_valid,
+    input pwr_t    [NUM_WINDOWS-1:0] window,
+    input sample_t                   i_filt,
+    input logic                      any_hot,
+
+    // Register group enables
+    input logic                 en_proxy,
+    input logic                 en_isnap,
+    input logic                 en_total,
+    input logic                 en_phase,
+    input logic                 en_acc,
+    input logic                 en_diff,
+    input logic                 en_mul,
+    input logic                 en_round,
+    input logic [NUM_WINDOWS:0] en_value,
+    input logic                 en_yl,
+    input logic                 en_over,
+    input logic                 en_overshoot,
+    input logic                 en_margin,
+    input logic                 en_excess,
+    input logic                 en_step,
+    input logic                 en_ceiling,
+    input logic                 en_event,
+    input logic                 en_lambda_pipe,
+    input logic                 en_term,
+    input logic                 en_sum,
+    input logic                 en_lambda,
+    input logic                 en_lambda_valid
+);
+
+  // ==========================================================================
+  // Register groups
+  // ==========================================================================
+  // The widths below add up to every flop of lyr_limit. Synthesis compares
+  // its flop count with GROUP_TOTAL, so a register added to the unit must be
+  // added here too.
+  localparam int unsigned NUM_GROUPS = 25;
+
+  // verilog_format: off
+  localparam int unsigned W_PROXY        = PWR_W + 1;
+  localparam int unsigned W_ISNAP        = SAMPLE_W;
+  localparam int unsigned W_TOTAL        = PWR_W;
+  localparam int unsigned W_PHASE        = 4;
+  localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
+                                           + NUM_WINDOWS * 10 + NUM_WINDOWS + NUM_WINDOWS + 1;
+  localparam int unsigned W_DIFF         = PWR_W + 1;
+  localparam int unsigned W_MUL          = PWR_W + ALPHA_W - 15 + 1;
+  localparam int unsigned W_ROUND        = PWR_W + 1;
+  localparam int unsigned W_WINDOW       = PWR_W;
+  localparam int unsigned W_IFILT        = SAMPLE_W;
+  localparam int unsigned W_YL           = NUM_WINDOWS * (PWR_W + 1) + (SAMPLE_W + 1);
+  localparam int unsigned W_OVER         = (NUM_WINDOWS + 1) + (PWR_W + 1) + 2;
+  localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
+  localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
+  localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
+  localparam int unsigned W_STEP         = 4 + 1 + 1;
+  localparam int unsigned W_CEILING      = FCODE_W + 1 + 8;
+  localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
+  localparam int unsigned W_LAMBDA_PIPE  = 2;
+  localparam int unsigned W_TERM         = PWR_W + 3;
+  localparam int unsigned W_SUM          = LAMBDA_W + 6;
+  localparam int unsigned W_LAMBDA       = LAMBDA_W;
+  localparam int unsigned W_LAMBDA_VALID = 1;
+  // verilog_format: on
+
+  localparam int unsigned GROUP_W[NUM_GROUPS] = '{
+      W_PROXY,
+      W_ISNAP,
+      W_TOTAL,
+      W_PHASE,
+      W_ACC,
+      W_DIFF,
+      W_MUL,
+      W_ROUND,
+      W_WINDOW,
+      W_WINDOW,
+      W_WINDOW,
+      W_IFILT,
+      W_YL,
+      W_OVER,
+      W_OVERSHOOT,
+      W_MARGIN,
+      W_EXCESS,
+      W_STEP,
+      W_CEILING,
+      W_EVENT,
+      W_LAMBDA_PIPE,
+      W_TERM,
+      W_SUM,
+      W_LAMBDA,
+      W_LAMBDA_VALID
+  };
+
+  function automatic int unsigned group_total();
+    int unsigned sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      sum += GROUP_W[g];
+    end
+    return sum;
+  endfunction
+
+  localparam int unsigned GROUP_TOTAL = group_total();
+
+  logic [NUM_GROUPS-1:0] group_en;
+
+  assign group_en = {
+    en_lambda_valid,
+    en_lambda,
+    en_sum,
+    en_term,
+    en_lambda_pipe,
+    en_event,
+    en_ceiling,
+    en_step,
+    en_excess,
+    en_margin,
+    en_overshoot,
+    en_over,
+    en_yl,
+    en_value,
+    en_round,
+    en_mul,
+    en_diff,
+    en_acc,
+    en_phase,
+    en_total,
+    en_isnap,
+    en_proxy
+  };
+
+  // --------------------------------------------------------------------------
+  // Enable census
+  // --------------------------------------------------------------------------
+  bit              measure_en = 1'b0;
+
+  longint unsigned flop_cycles;
+  longint unsigned flop_cycles_low;
+  longint unsigned measured_cycles;
+  int unsigned     low_now;
+
+  always_comb begin
+    low_now = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!group_en[g]) begin
+        low_now += GROUP_W[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flop_cycles     <= 0;
+      flop_cycles_low <= 0;
+      measured_cycles <= 0;
+    end else if (measure_en) begin
+      flop_cycles     <= flop_cycles + 64'(GROUP_TOTAL);
+      flop_cycles_low <= flop_cycles_low + 64'(low_now);
+      measured_cycles <= measured_cycles + 64'd1;
+    end
+  end
+
+  final begin
+    if (measured_cycles != 0) begin
+      $display("METRIC limit_enable_low_pct %0.2f %% target 90",
+               100.0 * real'(flop_cycles_low) / real'(flop_cycles));
+      $display("limit register groups: %0d flops over %0d cycles", GROUP_TOTAL, measured_cycles);
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_pwr_valid_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
+  else $error("pwr_valid high for more than one cycle");
+
+  for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window
+    a_window_on_update :
+    assert property (@(posedge clk) disable iff (!rst_n) (window[k] != $past(
+        window[k]
+    )) |-> $past(
+        en_value[k]
+    ))
+    else $error("window %0d changed outside its update", k);
+  end : g_window
+
+  a_filter_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_filt != $past(
+      i_filt
+  )) |-> $past(
+      en_value[NUM_WINDOWS]
+  ))
+  else $error("current filter changed outside its update");
+
+  // The floor can move at a commit, so the range is checked after updates
+  a_ceiling_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      en_ceiling
+  ) && ceil_active) |-> (ceiling >= ceil_floor))
+  else $error("ceiling %0d below CEIL_FLOOR %0d", ceiling, ceil_floor);
+
+  a_ceiling_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !ceil_active |-> (ceiling == FCODE_NONE))
+  else $error("inactive ceiling reads %0d", ceiling);
+
+  a_ceiling_falls_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) (ceiling < $past(
+      ceiling
+  )) |-> $past(
+      any_hot
+  ))
+  else $error("ceiling fell with no channel hot");
+
+  a_disabled_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(!enable) |-> !ceil_active)
+  else $error("ceiling active while disabled");
+
+  a_disabled_lambda :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
+      !enable
+  ) && (lambda_min == $past(
+      lambda_min
+  ))) |-> (lambda == lambda_min))
+  else $error("lambda %0d while disabled, LAMBDA_MIN %0d", lambda, lambda_min);
+
+  a_lambda_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lambda_valid && (lambda_min <= lambda_max)) |-> ((lambda >= lambda_min) && (lambda <= lambda_max)))
+  else $error("lambda %0d outside [%0d, %0d]", lambda, lambda_min, lambda_max);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_ceiling_on :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ceil_active));
+
+  c_ceiling_off :
+  cover property (@(posedge clk) disable iff (!rst_n) enable && $fell(ceil_active));
+
+  c_ceiling_at_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) ceil_active && (ceiling == ceil_floor));
+
+  c_lambda_at_max :
+  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && (lambda == lambda_max));
+
+  c_slow_window :
+  cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
+
+endmodule
+
+bind lyr_limit lyr_limit_sva u_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable         (cfg.enable),
+    .pwr_valid      (telem.pwr_valid),
+    .ceil_floor     (cfg.limit_cfg.ceil_floor),
+    .lambda_min     (cfg.limit_cfg.lambda_min),
+    .lambda_max     (cfg.limit_cfg.lambda_max),
+    .ceiling        (limit.ceiling),
+    .ceil_active    (limit.ceil_active),
+    .lambda         (limit.lambda),
+    .lambda_valid   (limit.lambda_valid),
+    .window         (limit.window),
+    .i_filt         (limit.i_filt),
+    .any_hot        (any_hot_q),
+    .en_proxy       (en_proxy),
+    .en_isnap       (en_isnap),
+    .en_total       (en_total),
+    .en_phase       (en_phase),
+    .en_acc         (en_acc),
+    .en_diff        (en_diff),
+    .en_mul         (en_mul),
+    .en_round       (en_round),
+    .en_value       (en_value),
+    .en_yl          (en_yl),
+    .en_over        (en_over),
+    .en_overshoot   (en_overshoot),
+    .en_margin      (en_margin),
+    .en_excess      (en_excess),
+    .en_step        (en_step),
+    .en_ceiling     (en_ceiling),
+    .en_event       (en_event),
+    .en_lambda_pipe (en_lambda_pipe),
+    .en_term        (en_term),
+    .en_sum         (en_sum),
+    .en_lambda      (en_lambda),
+    .en_lambda_valid(en_lambda_valid)
+);

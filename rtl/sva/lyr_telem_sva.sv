@@ -1,0 +1,128 @@
+// ============================================================================
+// lyr_telem_sva.sv : telemetry handshake and fast path checks
+// ============================================================================
+
+module lyr_telem_sva
+  import lyr_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      us_tick,
+    input logic    [            2:0] pwr_step,
+    input logic    [  NUM_RAILS-1:0] rail_valid,
+    input logic    [  NUM_RAILS-1:0] oc_alert_in,
+    input logic                      pwr_valid,
+    input sample_t [  NUM_RAILS-1:0] v_med,
+    input sample_t [  NUM_RAILS-1:0] i_med,
+    input logic    [  NUM_RAILS-1:0] stale,
+    input logic    [  NUM_RAILS-1:0] oc_alert_out,
+    input logic                      oc_active,
+    input fcode_t                    oc_ceiling,
+    input logic    [NUM_RAILS*2-1:0] ev_pending,
+    input logic                      ev_valid,
+    input logic    [            7:0] ev_code
+);
+
+  localparam logic [2:0] STEP_IDLE = 3'd0;
+  localparam int unsigned TICK_TO_VALID = 5;
+
+  // --------------------------------------------------------------------------
+  // Power valid
+  // --------------------------------------------------------------------------
+  a_pwr_valid_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
+  else $error("pwr_valid high for more than one cycle");
+
+  a_pwr_after_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (us_tick && (pwr_step == STEP_IDLE)) |-> ##TICK_TO_VALID pwr_valid)
+  else $error("pwr_valid missing %0d cycles after us_tick", TICK_TO_VALID);
+
+  a_pwr_valid_from_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> $past(us_tick, TICK_TO_VALID))
+  else $error("pwr_valid without a us_tick %0d cycles before", TICK_TO_VALID);
+
+  // --------------------------------------------------------------------------
+  // Medians and staleness
+  // --------------------------------------------------------------------------
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    a_median_on_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) ((v_med[r] != $past(
+        v_med[r]
+    )) || (i_med[r] != $past(
+        i_med[r]
+    ))) |-> $past(
+        rail_valid[r]
+    ))
+    else $error("rail %0d median moved without a sample", r);
+
+    a_fresh_on_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(stale[r]) |-> $past(rail_valid[r]))
+    else $error("rail %0d became fresh without a sample", r);
+
+    a_stale_on_tick :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        stale[r]
+    ) |-> ($past(
+        us_tick
+    ) && !$past(
+        rail_valid[r]
+    )))
+    else $error("rail %0d became stale outside a tick", r);
+
+    c_stale :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(stale[r]));
+
+    c_fresh :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(stale[r]));
+  end : g_rail
+
+  // --------------------------------------------------------------------------
+  // Overcurrent
+  // --------------------------------------------------------------------------
+  a_oc_one_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) oc_alert_out == $past(oc_alert_in))
+  else $error("oc_alert output is not the input registered once");
+
+  a_oc_active_with_alert :
+  assert property (@(posedge clk) disable iff (!rst_n) oc_alert_out[RAIL_COMPUTE] |-> oc_active)
+  else $error("compute alert high with the overcurrent ceiling inactive");
+
+  a_oc_idle_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) !oc_active |-> (oc_ceiling == FCODE_NONE))
+  else $error("inactive overcurrent ceiling is not 255");
+
+  c_oc_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) oc_active && !oc_alert_out[RAIL_COMPUTE]);
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_valid |-> (ev_code inside {EV_STALE, EV_FRESH, EV_OC}))
+  else $error("telemetry event with code %0h", ev_code);
+
+  c_event_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_valid && (ev_pending != '0));
+
+endmodule
+
+bind lyr_telem lyr_telem_sva u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .us_tick     (tick.us_tick),
+    .pwr_step    (pwr_step),
+    .rail_valid  (rail_valid),
+    .oc_alert_in (oc_alert),
+    .pwr_valid   (telem.pwr_valid),
+    .v_med       (telem.v_med),
+    .i_med       (telem.i_med),
+    .stale       (telem.stale),
+    .oc_alert_out(telem.oc_alert),
+    .oc_active   (telem.oc_active),
+    .oc_ceiling  (telem.oc_ceiling),
+    .ev_pending  (ev_pending),
+    .ev_valid    (events.ev_telem.valid),
+    .ev_code     (events.ev_telem.code)
+);
