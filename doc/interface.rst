@@ -719,6 +719,14 @@ merge of the droop unit, so that the pins answer within 4 cycles. A rising
 registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE and logs an event.
 The uncore alert has no other effect.
 
+8.4 Latency
+-----------
+
+With T the cycle of a µs tick, the medians' snapshot is taken in cycle T and
+the power valid is high in cycle T + 5. The registered overcurrent alert, the
+overcurrent ceiling and their interrupts follow the pin by one cycle. The
+overcurrent ceiling does not depend on CTRL.EN.
+
 9 Limiter
 =========
 
@@ -787,17 +795,37 @@ Condition                           Action
 Any channel hot                     Fall. The step is min(STEP_MAX, 1 + (e >>
                                     STEP_SHIFT)), where e is the largest x − (L − M)
                                     over the hot channels. An inactive ceiling
-                                    becomes active and starts from the highest grant
-                                    of the arbiter. The ceiling never goes below
+                                    becomes active and starts from the arbiter's
+                                    highest grant without the limiter ceiling. The ceiling never goes below
                                     CEIL_FLOOR.
 No channel hot, any channel over    Hold.
 No channel over                     Rise by one code every RISE_US µs. When a rise
-                                    would take the ceiling above the highest grant,
-                                    the ceiling releases instead.
+                                    would take the ceiling above that same highest
+                                    grant, the ceiling releases instead.
 ==================================  ===============================================
 
 An inactive ceiling reads 255. The ceiling is inactive while the controller is
 disabled. Activation and release each log an event.
+
+A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
+ceiling, or the highest grant when the ceiling is inactive. The rise count
+restarts whenever a channel is over. RISE_US of 0 acts as 1. The overshoots
+are tracked only while enabled and include the present µs. Disabling with the
+ceiling active releases it.
+
+The table below gives the limiter's latencies, with V the cycle of the
+telemetry power valid and E the cycle of an epoch tick.
+
+=====================================  ==========
+Output                                 Cycle
+=====================================  ==========
+Total power                            V + 1
+Windows 0, 1, 2 (when due)             V + 6, 7, 8
+Current filter                         V + 9
+Headroom and current headroom          V + 12
+Ceiling and its active flag            V + 15
+λ                                      E + 3
+=====================================  ==========
 
 Note that the ceiling acts on every window, so a mid or slow limit below the
 fixed point's power is enforced in fixed mode too. The margin term O >> 2
@@ -822,20 +850,29 @@ For each cluster the arbiter forms, from the active configuration:
   ``fcode`` of the highest compute entry whose guarded voltage code
   ``vcode + LL_GUARD_C`` is at most 255.
 
-While the safe point is active every grant is SAFE.FCODE. A grant is marked
-urgent when p < u. A grant may use a divider hop when the overcurrent ceiling
-is active or the thermal trip is raised.
+The clip is max(min(g, top), SAFE.FCODE). While the safe point is active
+every grant is SAFE.FCODE. A grant is marked urgent when p < u, taken before
+the clip. A grant may use a divider hop when the overcurrent ceiling is active
+or the thermal trip is raised. Both flags are formed during the safe point
+too. The arbiter also gives the limiter its highest grant without the limiter
+ceiling (the maximum over the clusters of the clipped min(u, thermal ceiling,
+overcurrent ceiling), or SAFE.FCODE during the safe point).
 
 The compute target is ``vcode(j) + LL_GUARD_C`` for the lowest entry *j* whose
 guarded code is at most 255 and whose ``fcode`` is at least the highest value
-of max(g, held code) over the clusters, where the held code is the
-sequencer's (section 10.3). If no entry qualifies, the highest usable entry is
-taken. While the safe point is active the compute target is the larger of
+of max(g, held code) over the clusters, where g is the grant after the
+safe-point override and the held code is the sequencer's (section 10.3). If no
+entry qualifies, the highest usable entry is taken. If no entry is usable at
+all, every grant is SAFE.FCODE and the compute target is 255. While the safe point is active the compute target is the larger of
 SAFE.VCODE_C and that value. The uncore target is
 ``min(255, vcode(UNCORE_SEL) + LL_GUARD_U)`` of the uncore table, or
 SAFE.VCODE_U while the safe point is active.
 
-The arbiter is pipelined. Its outputs follow its inputs three cycles later.
+The arbiter is pipelined. Its outputs follow the requests, ceilings and held
+codes three cycles later, and read 0 for the first three cycles after reset.
+The tables change only while the controller is disabled and the other
+configuration only at a commit, so the arbiter reads them directly. Its
+outputs are settled three cycles after such a change.
 
 10.2 Rail controller
 --------------------
@@ -865,12 +902,12 @@ When the timeout expires with the command in flight and fewer than RETRIES
 retries made, the same code is issued again (n incremented, the timeout
 restarted, REG_RETRY counted, IRQ_STATUS.REG_RETRY set). When it expires after
 the last retry, the command is abandoned: A takes min(A, O) and the rail
-requests the safe point. If the abandoned command was issued at start-up or
-while the safe point was active, the rail instead takes a final fault: it
+requests the safe point. If the abandoned command was first issued at start-up
+or while the safe point was active, the rail instead takes a final fault: it
 issues nothing more, STATUS.REG_FAULT is set and IRQ_STATUS.REG_FAULT is set.
 
-The drain timer is loaded with ``16 × DRAIN`` cycles at every issue and every
-acknowledge of the rail and counts down every cycle. When it reaches 0 with no
+The drain timer is loaded with ``16 × DRAIN`` cycles at every issue, every
+acknowledge and every abandonment of the rail and counts down every cycle. When it reaches 0 with no
 command in flight, n is cleared. A new code is therefore sent only when every
 issue has been answered or DRAIN has passed since the rail's last issue or
 acknowledge. DRAIN must exceed the latest acknowledge the regulator can give,
@@ -906,7 +943,10 @@ A channel with no fault and an idle handshake compares its grant G with F:
 - G > F (increase): requested only when its effective code is at most the
   ``fcode`` of the highest compute entry whose guarded code is at most the
   compute floor, the cluster's droop response is not active, and no compute
-  lowering is waiting.
+  lowering is ready or waiting.
+
+The decrease that follows a hop is a relock, so repeated hops by 3 cannot
+loop when no shift fits the grant.
 
 A request uses the hop timeout (HOP_TMO cycles) when its effective code comes
 from a hop and the relock timeout (16 × RELOCK_TMO cycles) otherwise. At the
@@ -918,7 +958,8 @@ IRQ_STATUS.UNEXP_ACK.
 When the timeout expires first, the cluster takes a clock fault: it keeps
 ``freq_req`` high with the same code, holds max(E, Qe), gets no new request,
 and sets IRQ_STATUS.CLK_FAULT. A late acknowledge completes the request as
-above. The fault is cleared by FAULT_CLEAR once the handshake is idle.
+above. A FAULT_CLEAR is remembered by a faulted channel and clears its fault
+once ``freq_req`` and ``freq_ack`` are both low.
 
 10.4 Safe point
 ---------------
@@ -949,8 +990,43 @@ every cluster without a clock fault has acknowledged SAFE.FCODE and every rail
 without a final fault has acknowledged its target, STATUS.RUNNING is set and
 the sequencer follows the arbiter.
 
+STATUS.SAFE is set from reset, while disabled, during the quiet period and at
+start-up, and the sequencer applies SAFE.FCODE to the grants itself in that
+state. RUNNING is set once the start-up safe point has held for 8 cycles,
+which covers the arbiter latency. Every enable sets both rails to code 0.
+Clusters without a clock fault are set to the top compute ``fcode`` (of the
+highest entry whose guarded code is at most 255) with an unknown VCO code.
+
 Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. Once the
-safe point is reached the sequencer holds and issues nothing more.
+safe point has held for 8 cycles the sequencer holds and issues nothing more.
+An enable written before that waits for it. Acknowledges are ignored only
+during the quiet period. While disabled they count as unexpected.
+
+After reset every cluster's acknowledged, effective and held code is the reset
+value of SAFE.FCODE (0x10).
+
+10.7 Latency and timer resolution
+---------------------------------
+
+The sequencer's timers count 16-cycle ticks and never end before the time
+stated. The table below gives the latencies in cycles that a testbench can
+rely on.
+
+====================================================  ==========================
+From                                                  To, cycles
+====================================================  ==========================
+Grant change at the sequencer (a decrease)            ``freq_req`` high, 1
+``freq_ack`` high                                     ``freq_req`` low, 1
+Raise target at the sequencer                         ``reg_cmd_valid``, 1
+Relock timeout                                        16 × RELOCK_TMO + 2 to + 17
+Hop timeout                                           HOP_TMO + 1
+Regulator timeout after an issue                      16 × N + 2 to 16 × N + 18
+Drain after the last issue or acknowledge             16 × DRAIN + 2 to + 17
+Quiet period                                          16 × QUIET + 1 to + 16
+====================================================  ==========================
+
+N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup at
+the compute floor is current, 2 to 4 cycles after the floor changes.
 
 10.6 Throttle bridge and droop deferral
 ---------------------------------------
