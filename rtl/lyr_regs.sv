@@ -1,0 +1,619 @@
+// ============================================================================
+// lyr_regs.sv : APB4 register file and commit control
+// ============================================================================
+
+module lyr_regs
+  import lyr_pkg::*;
+  import lyr_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic irq,
+
+    lyr_tick_if.unit    tick,
+    lyr_cfg_if.regs     cfg,
+    lyr_telem_if.regs   telem,
+    lyr_limit_if.regs   limit,
+    lyr_proxy_if.regs   proxy,
+    lyr_climb_if.regs   climb,
+    lyr_therm_if.regs   therm,
+    lyr_grant_if.regs   grant,
+    lyr_dvfs_if.regs    dvfs,
+    lyr_stat_if.regs    stat,
+    lyr_event_if.regs   events,
+    lyr_log_bus_if.regs log_bus
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam int unsigned LOG_WAIT_MAX = 8;
+  localparam int unsigned LOG_WAIT_W   = $clog2(LOG_WAIT_MAX + 1);
+
+  localparam int unsigned CTRL_EN       = 0;
+  localparam int unsigned CTRL_SAFE_REQ = 1;
+
+  // ==========================================================================
+  // APB setup phase: decode, read data and error
+  // ==========================================================================
+  logic                                    access_q;
+  logic                                    capture;
+  logic                                    complete;
+  logic                                    ready_int;
+
+  logic [      WORD_W-1:0]                 setup_word;
+  logic [             3:0]                 setup_region;
+  logic                                    setup_in_range;
+  logic                                    setup_direct;
+  logic                                    setup_shadow;
+  logic                                    setup_active;
+  logic                                    setup_table;
+  logic                                    setup_log;
+  logic                                    setup_writable;
+  logic                                    setup_err;
+  logic [  APB_DATA_W-1:0]                 setup_rdata;
+
+  logic [DIRECT_WORDS-1:0][APB_DATA_W-1:0] direct_word;
+  logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_shadow;
+  logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_active;
+  logic                                    table_hit;
+  logic [  APB_DATA_W-1:0]                 table_rdata;
+  logic                                    table_locked;
+
+  // A transfer that is already in its access phase when reset is released has
+  // had no setup cycle, so it is captured there and completes one cycle later.
+  assign capture = rst_n && psel && (!penable || !access_q);
+
+  assign setup_word = paddr[11:2];
+  assign setup_region = setup_word[9:6];
+  assign setup_in_range = (paddr[APB_ADDR_W-1:12] == '0);
+
+  assign setup_direct = setup_in_range && (setup_region == REGION_DIRECT) &&
+                        DIRECT_MAPPED[setup_word[5:0]];
+  assign setup_shadow = setup_in_range && (setup_region == REGION_SHADOW) &&
+                        (setup_word[5:0] < 6'(SH_WORDS));
+  assign setup_active = setup_in_range && (setup_region == REGION_ACTIVE) &&
+                        (setup_word[5:0] < 6'(SH_WORDS));
+  assign setup_table = setup_in_range && table_hit;
+  assign setup_log = setup_in_range && setup_word[9];
+
+  always_comb begin
+    setup_writable = 1'b0;
+    if (setup_shadow) begin
+      setup_writable = 1'b1;
+    end else if (setup_table) begin
+      setup_writable = !table_locked;
+    end else if (setup_direct) begin
+      case (int'(setup_word[5:0]))
+        DIR_CTRL, DIR_COMMIT, DIR_FAULT_CLEAR, DIR_IRQ_STATUS, DIR_IRQ_ENABLE:
+        setup_writable = 1'b1;
+        default: setup_writable = 1'b0;
+      endcase
+    end
+  end
+
+  // Log window reads are answered by the log, writes are refused here
+  always_comb begin
+    if (setup_log) begin
+      setup_err = pwrite;
+    end else if (pwrite) begin
+      setup_err = !setup_writable;
+    end else begin
+      setup_err = !(setup_direct || setup_shadow || setup_active || setup_table);
+    end
+  end
+
+  logic [APB_DATA_W-1:0] shadow_rdata;
+  logic [APB_DATA_W-1:0] active_rdata;
+
+  always_comb begin
+    shadow_rdata = '0;
+    active_rdata = '0;
+    for (int w = 0; w < SH_WORDS; w++) begin
+      if (setup_word[5:0] == 6'(w)) begin
+        shadow_rdata = sh_shadow[w];
+        active_rdata = sh_active[w];
+      end
+    end
+  end
+
+  always_comb begin
+    setup_rdata = '0;
+    if (!pwrite) begin
+      if (setup_direct) begin
+        setup_rdata = direct_word[setup_word[5:0]];
+      end else if (setup_shadow) begin
+        setup_rdata = shadow_rdata;
+      end else if (setup_active) begin
+        setup_rdata = active_rdata;
+      end else if (setup_table) begin
+        setup_rdata = table_rdata;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Setup registers
+  // --------------------------------------------------------------------------
+  logic [    WORD_W-1:0] word_q;
+  logic                  write_q;
+  logic                  err_q;
+  logic                  log_q;
+  logic [APB_DATA_W-1:0] rdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_q <= 1'b0;
+    end else if (capture) begin
+      access_q <= 1'b1;
+    end else if (complete) begin
+      access_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_q  <= '0;
+      write_q <= 1'b0;
+      err_q   <= 1'b0;
+      log_q   <= 1'b0;
+      rdata_q <= '0;
+    end else if (capture) begin
+      word_q  <= setup_word;
+      write_q <= pwrite;
+      err_q   <= setup_err;
+      log_q   <= setup_log && !pwrite;
+      rdata_q <= setup_rdata;
+    end
+  end
+
+  // ==========================================================================
+  // APB access phase
+  // ==========================================================================
+  logic [LOG_WAIT_W-1:0] log_wait_q;
+  logic                  log_abort;
+  logic                  log_req_q;
+
+  // A log that never answers is cut off after the longest allowed wait
+  assign log_abort = !log_bus.ready && (log_wait_q == LOG_WAIT_W'(LOG_WAIT_MAX));
+
+  assign ready_int = access_q && (!log_q || log_bus.ready || log_abort);
+  assign complete = psel && penable && ready_int;
+
+  assign pready = rst_n && ready_int;
+  assign pslverr = rst_n && ready_int && (log_q ? (log_bus.err || !log_bus.ready) : err_q);
+  assign prdata = log_q ? (log_bus.ready ? log_bus.rdata : '0) : rdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_wait_q <= '0;
+    end else if (capture || complete) begin
+      log_wait_q <= '0;
+    end else if (log_q && access_q && penable) begin
+      log_wait_q <= log_wait_q + LOG_WAIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_req_q <= 1'b0;
+    end else if (capture) begin
+      log_req_q <= setup_log && !pwrite;
+    end else if (complete) begin
+      log_req_q <= 1'b0;
+    end
+  end
+
+  assign log_bus.req  = log_req_q;
+  assign log_bus.addr = {4'd0, word_q, 2'd0};
+
+  // --------------------------------------------------------------------------
+  // Write strobes
+  // --------------------------------------------------------------------------
+  logic                  write_fire;
+  logic [APB_DATA_W-1:0] byte_mask;
+  logic                  direct_write;
+  logic [  SH_WORDS-1:0] shadow_write;
+  logic                  table_write;
+
+  logic                  ctrl_write;
+  logic                  commit_write;
+  logic                  fault_clear_write;
+  logic                  irq_status_write;
+  logic                  irq_enable_write;
+
+  assign write_fire = complete && write_q && !err_q && !log_q;
+
+  for (genvar b = 0; b < APB_STRB_W; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{pstrb[b]}};
+  end
+
+  assign direct_write = write_fire && (word_q[9:6] == REGION_DIRECT);
+  assign table_write  = write_fire && (word_q[9:6] > REGION_ACTIVE);
+
+  for (genvar w = 0; w < SH_WORDS; w++) begin : g_shadow_write
+    assign shadow_write[w] = write_fire && (word_q[9:6] == REGION_SHADOW) && (word_q[5:0] == 6'(w));
+  end
+
+  assign ctrl_write = direct_write && (word_q[5:0] == 6'(DIR_CTRL)) && pstrb[0];
+  assign commit_write = direct_write && (word_q[5:0] == 6'(DIR_COMMIT)) && pstrb[0] && pwdata[0];
+  assign fault_clear_write = direct_write && (word_q[5:0] == 6'(DIR_FAULT_CLEAR)) && pstrb[0] &&
+                             pwdata[0];
+  assign irq_status_write = direct_write && (word_q[5:0] == 6'(DIR_IRQ_STATUS));
+  assign irq_enable_write = direct_write && (word_q[5:0] == 6'(DIR_IRQ_ENABLE));
+
+  // ==========================================================================
+  // Shadow, active and table banks
+  // ==========================================================================
+  logic epoch_tick;
+  logic commit_pending_q;
+  logic commit_now;
+
+  assign epoch_tick = tick.epoch_tick;
+  assign commit_now = epoch_tick && commit_pending_q;
+
+  lyr_regs_shadow u_shadow (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (shadow_write),
+      .write_data(pwdata),
+      .write_mask(byte_mask),
+      .commit    (commit_now),
+      .shadow    (sh_shadow),
+      .active    (sh_active),
+      .time_cfg  (cfg.time_cfg),
+      .telem_cfg (cfg.telem_cfg),
+      .limit_cfg (cfg.limit_cfg),
+      .arb_cfg   (cfg.arb_cfg),
+      .dvfs_cfg  (cfg.dvfs_cfg),
+      .droop_cfg (cfg.droop_cfg),
+      .climb_cfg (cfg.climb_cfg),
+      .therm_cfg (cfg.therm_cfg),
+      .proxy_cfg (cfg.proxy_cfg),
+      .log_cfg   (cfg.log_cfg)
+  );
+
+  logic [TERR_W-1:0] table_fail;
+
+  lyr_regs_tables u_tables (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (table_write),
+      .write_word(word_q),
+      .write_data(pwdata),
+      .write_mask(byte_mask),
+      .read_word (setup_word),
+      .read_hit  (table_hit),
+      .read_data (table_rdata),
+      .vf        (cfg.vf),
+      .safe      (cfg.safe),
+      .leak      (cfg.leak),
+      .act_weight(cfg.act_weight),
+      .zone_map  (cfg.zone_map),
+      .check_fail(table_fail)
+  );
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  logic              ctrl_en_q;
+  logic              ctrl_safe_req_q;
+  logic              check_start;
+  logic              check_pending_q;
+  logic [TERR_W-1:0] check_fail_q;
+  logic              check_pass;
+  logic              check_refuse;
+  logic              disable_now;
+  logic [TERR_W-1:0] table_err_info_q;
+  logic              fault_clear_q;
+
+  // The table compares are registered at the CTRL write itself and applied in
+  // the next cycle. No table write can land in between, so the outcome equals
+  // a compare made in the check cycle.
+  assign check_start  = ctrl_write && pwdata[CTRL_EN] && !ctrl_en_q && !check_pending_q;
+  assign check_pass   = check_pending_q && (check_fail_q == '0);
+  assign check_refuse = check_pending_q && (check_fail_q != '0);
+  assign disable_now  = ctrl_write && !pwdata[CTRL_EN] && ctrl_en_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_pending_q <= 1'b0;
+    end else begin
+      check_pending_q <= check_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_fail_q <= '0;
+    end else if (check_start) begin
+      check_fail_q <= table_fail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_en_q <= 1'b0;
+    end else if (check_pass) begin
+      ctrl_en_q <= 1'b1;
+    end else if (disable_now) begin
+      ctrl_en_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_safe_req_q <= 1'b0;
+    end else if (ctrl_write) begin
+      ctrl_safe_req_q <= pwdata[CTRL_SAFE_REQ];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_err_info_q <= '0;
+    end else if (check_pending_q) begin
+      table_err_info_q <= check_fail_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_clear_q <= 1'b0;
+    end else begin
+      fault_clear_q <= fault_clear_write;
+    end
+  end
+
+  // The outcome of a check is shown to a transfer whose setup cycle is the
+  // check cycle itself, so the next transfer always sees it
+  logic              ctrl_en_view;
+  logic [TERR_W-1:0] table_err_info_view;
+
+  assign ctrl_en_view        = ctrl_en_q || check_pass;
+  assign table_err_info_view = check_pending_q ? check_fail_q : table_err_info_q;
+  assign table_locked        = ctrl_en_view;
+
+  assign cfg.enable          = ctrl_en_q;
+  assign cfg.safe_req        = ctrl_safe_req_q;
+  assign cfg.fault_clear     = fault_clear_q;
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+  logic commit_pulse_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+    end else if (commit_write) begin
+      commit_pending_q <= 1'b1;
+    end else if (commit_now) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
+
+  // High in the first cycle that shows the new active values
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pulse_q <= 1'b0;
+    end else begin
+      commit_pulse_q <= commit_now;
+    end
+  end
+
+  assign cfg.commit = commit_pulse_q;
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+  irq_vec_t irq_status_q;
+  irq_vec_t irq_enable_q;
+  irq_vec_t irq_set;
+  irq_vec_t irq_clear;
+  irq_vec_t irq_status_view;
+  logic     irq_q;
+
+  always_comb begin
+    irq_set = stat.irq_telem | stat.irq_proxy | stat.irq_limit | stat.irq_climb |
+              stat.irq_therm | stat.irq_droop | stat.irq_dvfs | stat.irq_log;
+    irq_set[IRQ_TABLE_ERR] = irq_set[IRQ_TABLE_ERR] || check_refuse;
+    irq_set[IRQ_COMMIT_DONE] = irq_set[IRQ_COMMIT_DONE] || commit_now;
+  end
+
+  assign irq_clear = irq_status_write ? (pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) : '0;
+
+  // Set wins over a clear in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (irq_enable_write) begin
+      irq_enable_q <= (irq_enable_q & ~byte_mask[IRQ_W-1:0]) |
+                      (pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  always_comb begin
+    irq_status_view                = irq_status_q;
+    irq_status_view[IRQ_TABLE_ERR] = irq_status_q[IRQ_TABLE_ERR] || check_refuse;
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // A commit that meets a control event is held until the first cycle without
+  // one, because the log takes a single event per cycle from each source
+  event_t ev_q;
+  logic   commit_event_wait_q;
+  logic   ctrl_event;
+
+  assign ctrl_event = check_pending_q || disable_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_event_wait_q <= 1'b0;
+    end else begin
+      commit_event_wait_q <= ctrl_event && (commit_now || commit_event_wait_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_q <= '0;
+    end else begin
+      ev_q <= '0;
+      if (check_pass) begin
+        ev_q.valid <= 1'b1;
+        ev_q.code  <= EV_ENABLE;
+      end else if (check_refuse) begin
+        ev_q.valid <= 1'b1;
+        ev_q.code  <= EV_TABLE_ERR;
+        ev_q.data  <= 16'(check_fail_q);
+      end else if (disable_now) begin
+        ev_q.valid <= 1'b1;
+        ev_q.code  <= EV_DISABLE;
+      end else if (commit_now || commit_event_wait_q) begin
+        ev_q.valid <= 1'b1;
+        ev_q.code  <= EV_COMMIT;
+      end
+    end
+  end
+
+  assign events.ev_regs = ev_q;
+
+  // ==========================================================================
+  // Direct register read values
+  // ==========================================================================
+  logic [31:0] epoch_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_count_q <= '0;
+    end else if (epoch_tick) begin
+      epoch_count_q <= epoch_count_q + 32'd1;
+    end
+  end
+
+  always_comb begin
+    direct_word = '0;
+
+    // Control
+    direct_word[DIR_ID] = BLOCK_ID;
+    direct_word[DIR_UNITS] = UNITS_PRESENT;
+    direct_word[DIR_CTRL] = {30'd0, ctrl_safe_req_q, ctrl_en_view};
+    direct_word[DIR_STATUS] = {
+      17'd0,
+      telem.oc_active,
+      telem.oc_alert,
+      telem.stale,
+      dvfs.reg_fault,
+      limit.ceil_active,
+      therm.trip,
+      dvfs.partial_safe,
+      dvfs.safe_active,
+      dvfs.quiet,
+      dvfs.running,
+      commit_pending_q,
+      ctrl_en_view
+    };
+    direct_word[DIR_COMMIT] = {31'd0, commit_pending_q};
+    direct_word[DIR_IRQ_STATUS] = 32'(irq_status_view);
+    direct_word[DIR_IRQ_ENABLE] = 32'(irq_enable_q);
+    direct_word[DIR_TIMESTAMP] = tick.timestamp;
+    direct_word[DIR_EPOCH_COUNT] = epoch_count_q;
+    direct_word[DIR_TABLE_ERR_INFO] = 32'(table_err_info_view);
+
+    // Sequencer and arbiter
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      direct_word[DIR_FCODE_ACK0+(c>>2)][8*(c&3)+:FCODE_W]  = dvfs.fcode_ack[c];
+      direct_word[DIR_GRANT0+(c>>2)][8*(c&3)+:FCODE_W]      = grant.grant[c];
+      direct_word[DIR_CLIMB_BASE0+(c>>2)][8*(c&3)+:FCODE_W] = climb.base[c];
+    end
+    direct_word[DIR_CLK_STATUS] = {16'd0, dvfs.clk_fault, dvfs.clk_busy};
+    direct_word[DIR_RAIL_STATUS] = {
+      grant.rail_target[RAIL_UNCORE],
+      grant.rail_target[RAIL_COMPUTE],
+      dvfs.vcode_ack[RAIL_UNCORE],
+      dvfs.vcode_ack[RAIL_COMPUTE]
+    };
+
+    // Telemetry and limiter
+    direct_word[DIR_RAIL_PWR] = {telem.rail_pwr[RAIL_UNCORE], telem.rail_pwr[RAIL_COMPUTE]};
+    direct_word[DIR_TOTAL_PWR] = 32'(limit.total_pwr);
+    for (int i = 0; i < NUM_WINDOWS; i++) begin
+      direct_word[DIR_WINDOW0+i] = 32'(limit.window[i]);
+    end
+    direct_word[DIR_HEADROOM] = {
+      {(APB_DATA_W - HEADROOM_W) {limit.headroom[HEADROOM_W-1]}}, limit.headroom
+    };
+    direct_word[DIR_LAMBDA] = 32'(limit.lambda);
+    direct_word[DIR_CEILING] = {
+      7'd0, telem.oc_active, telem.oc_ceiling, 7'd0, limit.ceil_active, limit.ceiling
+    };
+    direct_word[DIR_I_FILT] = 32'(limit.i_filt);
+    direct_word[DIR_RAIL_VMED] = {4'd0, telem.v_med[RAIL_UNCORE], 4'd0, telem.v_med[RAIL_COMPUTE]};
+    direct_word[DIR_RAIL_IMED] = {4'd0, telem.i_med[RAIL_UNCORE], 4'd0, telem.i_med[RAIL_COMPUTE]};
+
+    // Planned units
+    direct_word[DIR_PROXY_RAIL] = 32'(proxy.rail_est);
+    direct_word[DIR_PROXY_SCALE] = 32'(proxy.scale);
+    for (int z = 0; z < NUM_ZONES; z++) begin
+      direct_word[DIR_ZONE_TEMP0+z] = {15'd0, therm.zone_stale[z], 6'd0, therm.zone_temp[z]};
+    end
+
+    // Counters
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      direct_word[DIR_DROOP_COUNT0+(c>>1)][16*(c&1)+:COUNT_W] = stat.droop_count[c];
+    end
+    direct_word[DIR_REG_RETRY] = {
+      stat.reg_retry_count[RAIL_UNCORE], stat.reg_retry_count[RAIL_COMPUTE]
+    };
+    direct_word[DIR_REG_UNEXP] = {
+      stat.reg_unexp_count[RAIL_UNCORE], stat.reg_unexp_count[RAIL_COMPUTE]
+    };
+    direct_word[DIR_CLK_UNEXP] = 32'(stat.clk_unexp_count);
+    direct_word[DIR_OVERRUN] = 32'(stat.overrun_count);
+    direct_word[DIR_PAIR_DISCARD] = 32'(stat.pair_discard_count);
+    direct_word[DIR_LOG_DROP] = 32'(stat.log_drop_count);
+  end
+
+  // --------------------------------------------------------------------------
+  // Inputs with no register
+  // --------------------------------------------------------------------------
+  logic unused_inputs;
+
+  assign unused_inputs = ^{pprot, paddr[1:0], tick.us_tick, tick.pair_phase, climb.request,
+                           proxy.cluster_pwr, dvfs.fcode_held, dvfs.vcode_out, dvfs.rail_busy};
+
+endmodule
