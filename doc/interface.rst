@@ -175,9 +175,11 @@ whose ``pstrb`` bit is low are left unchanged, also for write-one-to-clear and
 write-one-to-set fields. ``pprot`` is not checked. Reads and writes of
 reserved bits read 0 and are ignored.
 
-Transfers to the log windows (section 5.6) may insert up to 8 wait states.
-While the log is planned, those windows complete with no wait state, read data
-0 and ``pslverr`` high.
+Reads of the log windows (section 5.6) may insert up to 8 wait states. A
+read the log has not answered after 8 wait states completes with ``pslverr``
+and read data 0. Writes to the log windows complete with ``pslverr`` and no
+wait state. While the log is planned, every access to those windows completes
+with no wait state, read data 0 and ``pslverr`` high.
 
 A transfer completes with ``pslverr`` high and changes no state when it:
 
@@ -185,7 +187,9 @@ A transfer completes with ``pslverr`` high and changes no state when it:
 - writes a read-only register,
 - writes a table register while CTRL.EN is set or an enable check is pending.
 
-``pready`` is low while ``rst_n`` is low.
+``pready`` is low while ``rst_n`` is low. A transfer whose access phase is
+already under way in the first cycle after reset is taken in that cycle and
+completes one cycle later, with one wait state.
 
 3.2 Regulator command
 ---------------------
@@ -502,7 +506,9 @@ check. From the cycle after that write, table writes complete with
 If every test passes, CTRL.EN and STATUS.ENABLED are set. Otherwise CTRL.EN
 stays 0, TABLE_ERR_INFO records the failing tests, IRQ_STATUS.TABLE_ERR is set
 and the tables are writable again. Either way the outcome is visible to the
-next APB transfer. Writing CTRL.EN = 1 while enabled has no effect. Writing
+next APB transfer, even one whose setup cycle is the check cycle. The units see
+the enable from the cycle after the check. A write of CTRL also writes
+SAFE_REQ, whatever the outcome of the check. Writing CTRL.EN = 1 while enabled has no effect. Writing
 CTRL.EN = 0 disables the controller at once (section 10.5).
 
 5.4 Shadowed registers
