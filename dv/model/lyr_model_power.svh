@@ -1,0 +1,428 @@
+// ============================================================================
+// lyr_model_power.svh : telemetry and limiter reference model
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Configuration seen by telemetry and the limiter
+// ----------------------------------------------------------------------------
+class power_config;
+  int gain         [2];
+  int stale_us;
+  int oc_fcode;
+  int oc_hold_us;
+  int limit        [3];
+  int guard        [3];
+  int alpha        [3];
+  int shift        [3];
+  int ilimit;
+  int iguard;
+  int lambda_shift;
+  int lambda_min;
+  int lambda_max;
+  int step_shift;
+  int step_max;
+  int rise_us;
+  int ceil_floor;
+
+  // Register reset values
+  function new();
+    gain[0]    = 'h4000;
+    gain[1]    = 'h4000;
+    stale_us   = 'h4;
+    oc_fcode   = 'h20;
+    oc_hold_us = 'h8;
+    for (int w = 0; w < 3; w++) begin
+      limit[w] = 'h3FFFF;
+      guard[w] = 0;
+    end
+    alpha[0]     = 'h051F;
+    alpha[1]     = 'h028F;
+    alpha[2]     = 'h0106;
+    shift[0]     = 0;
+    shift[1]     = 2;
+    shift[2]     = 8;
+    ilimit       = 'hFFF;
+    iguard       = 0;
+    lambda_shift = 4;
+    lambda_min   = 0;
+    lambda_max   = 'hFFFF;
+    step_shift   = 4;
+    step_max     = 8;
+    rise_us      = 4;
+    ceil_floor   = 'h10;
+  endfunction
+
+  function power_config copy();
+    power_config other;
+    other              = new();
+    other.gain         = gain;
+    other.stale_us     = stale_us;
+    other.oc_fcode     = oc_fcode;
+    other.oc_hold_us   = oc_hold_us;
+    other.limit        = limit;
+    other.guard        = guard;
+    other.alpha        = alpha;
+    other.shift        = shift;
+    other.ilimit       = ilimit;
+    other.iguard       = iguard;
+    other.lambda_shift = lambda_shift;
+    other.lambda_min   = lambda_min;
+    other.lambda_max   = lambda_max;
+    other.step_shift   = step_shift;
+    other.step_max     = step_max;
+    other.rise_us      = rise_us;
+    other.ceil_floor   = ceil_floor;
+    return other;
+  endfunction
+
+  // Register images, in the layout of the register map
+  function bit [31:0] telem_gain_word();
+    return {gain[1][15:0], gain[0][15:0]};
+  endfunction
+
+  function bit [31:0] telem_cfg_word();
+    return {8'h0, oc_hold_us[7:0], oc_fcode[7:0], stale_us[7:0]};
+  endfunction
+
+  function bit [31:0] guard01_word();
+    return {guard[1][15:0], guard[0][15:0]};
+  endfunction
+
+  function bit [31:0] alpha01_word();
+    return {alpha[1][15:0], alpha[0][15:0]};
+  endfunction
+
+  function bit [31:0] wshift_word();
+    return {20'h0, shift[2][3:0], shift[1][3:0], shift[0][3:0]};
+  endfunction
+
+  function bit [31:0] ilimit_word();
+    return {4'h0, iguard[11:0], 4'h0, ilimit[11:0]};
+  endfunction
+
+  function bit [31:0] lambda_range_word();
+    return {lambda_max[15:0], lambda_min[15:0]};
+  endfunction
+
+  function bit [31:0] ceil_cfg_word();
+    return {8'h0, ceil_floor[7:0], rise_us[7:0], step_max[3:0], step_shift[3:0]};
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Telemetry and limiter state, stepped once per clock cycle
+// ----------------------------------------------------------------------------
+class power_model;
+  localparam int PWR_MAX = (1 << 18) - 1;
+  localparam int NO_LIMIT = 255;
+  localparam int SHIFT_MAX = 10;
+
+  power_config cfg;
+  power_config staged;
+  bit          commit_waiting;
+  bit          enabled;
+
+  // Telemetry
+  int          v_hist         [2] [3];
+  int          i_hist         [2] [3];
+  int          since_stale    [2];
+  bit          median_due     [2];
+  int          v_med          [2];
+  int          i_med          [2];
+  bit          stale          [2];
+  int          stale_count    [2];
+  int          rail_pwr       [2];
+  bit          power_due;
+  int          snap_v         [2];
+  int          snap_i         [2];
+  int          stale_events   [2];
+
+  // Limiter
+  int          total_pwr;
+  longint      acc            [3];
+  int          count          [3];
+  int          window         [3];
+  longint      i_acc;
+  int          i_count;
+  int          i_filt;
+  int          headroom;
+  int          tightest;
+  int          i_headroom;
+  int          lambda;
+
+  // Ceiling channels: three windows and the current
+  int          overshoot      [4];
+  bit          hot            [4];
+  bit          over           [4];
+  int          excess;
+  bit          any_hot;
+  bit          any_over;
+
+  function new();
+    cfg    = new();
+    staged = null;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 3; k++) begin
+        v_hist[r][k] = 0;
+        i_hist[r][k] = 0;
+      end
+      since_stale[r]  = 0;
+      median_due[r]   = 1'b0;
+      v_med[r]        = 0;
+      i_med[r]        = 0;
+      stale[r]        = 1'b1;
+      stale_count[r]  = 0;
+      rail_pwr[r]     = 0;
+      snap_v[r]       = 0;
+      snap_i[r]       = 0;
+      stale_events[r] = 0;
+    end
+    for (int w = 0; w < 3; w++) begin
+      acc[w]    = 0;
+      count[w]  = 0;
+      window[w] = 0;
+    end
+    for (int n = 0; n < 4; n++) begin
+      overshoot[n] = 0;
+      hot[n]       = 1'b0;
+      over[n]      = 1'b0;
+    end
+    power_due      = 1'b0;
+    total_pwr      = 0;
+    i_acc          = 0;
+    i_count        = 0;
+    i_filt         = 0;
+    lambda         = 0;
+    enabled        = 1'b0;
+    commit_waiting = 1'b0;
+    cfg            = new();
+    update_headroom();
+  endfunction
+
+  // A commit written by the test; it lands on the next epoch tick
+  function void stage(power_config next);
+    staged         = next.copy();
+    commit_waiting = 1'b1;
+  endfunction
+
+  function void set_enabled(bit value);
+    enabled = value;
+    if (!enabled) begin
+      lambda = cfg.lambda_min;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Telemetry
+  // --------------------------------------------------------------------------
+  static function int median3(int a, int b, int c);
+    if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
+    if ((b <= a && a <= c) || (c <= a && a <= b)) return a;
+    return c;
+  endfunction
+
+  static function int power_of(int v, int i, int gain);
+    longint product;
+    product = (longint'(v) * longint'(i)) >> 8;
+    product = (product * longint'(gain)) >> 16;
+    return int'(product & 64'hFFFF);
+  endfunction
+
+  // Sample, tick and stale handling of one cycle. The tick snapshot takes the
+  // medians registered before this cycle's edge.
+  function void clock(bit us_tick, bit epoch_tick, bit [1:0] valid, int v_code[2], int i_code[2]);
+    int stale_limit;
+    stale_limit = (cfg.stale_us == 0) ? 1 : cfg.stale_us;
+
+    if (us_tick) begin
+      for (int r = 0; r < 2; r++) begin
+        snap_v[r] = v_med[r];
+        snap_i[r] = i_med[r];
+      end
+      power_due = 1'b1;
+    end
+
+    if (epoch_tick && enabled) begin
+      update_lambda();
+    end
+    if (epoch_tick && commit_waiting) begin
+      cfg            = staged;
+      commit_waiting = 1'b0;
+      if (!enabled) begin
+        lambda = cfg.lambda_min;
+      end
+    end
+
+    for (int r = 0; r < 2; r++) begin
+      if (median_due[r]) begin
+        v_med[r]      = median3(v_hist[r][0], v_hist[r][1], v_hist[r][2]);
+        i_med[r]      = median3(i_hist[r][0], i_hist[r][1], i_hist[r][2]);
+        median_due[r] = 1'b0;
+      end
+
+      if (valid[r]) begin
+        v_hist[r][2] = v_hist[r][1];
+        v_hist[r][1] = v_hist[r][0];
+        v_hist[r][0] = v_code[r];
+        i_hist[r][2] = i_hist[r][1];
+        i_hist[r][1] = i_hist[r][0];
+        i_hist[r][0] = i_code[r];
+        if (since_stale[r] < 3) begin
+          since_stale[r]++;
+        end
+        if (since_stale[r] >= 3) begin
+          median_due[r] = 1'b1;
+        end
+        if (stale[r] && since_stale[r] >= 3) begin
+          stale[r] = 1'b0;
+          stale_events[r]++;
+        end
+        stale_count[r] = 0;
+      end else if (us_tick) begin
+        if (stale_count[r] < 255) begin
+          stale_count[r]++;
+        end
+        if (!stale[r] && stale_count[r] >= stale_limit) begin
+          stale[r]       = 1'b1;
+          since_stale[r] = 0;
+          stale_events[r]++;
+        end
+      end
+    end
+  endfunction
+
+  // Rail powers of the last tick snapshot, taken when the controller shows
+  // its power valid
+  function void power_valid();
+    for (int r = 0; r < 2; r++) begin
+      rail_pwr[r] = power_of(snap_v[r], snap_i[r], cfg.gain[r]);
+    end
+    power_due = 1'b0;
+    limiter_step();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Limiter
+  // --------------------------------------------------------------------------
+  static function int ewma(int y, int m, int alpha);
+    longint d;
+    longint q;
+    d = longint'(m) - longint'(y);
+    q = (longint'(alpha) * ((d < 0) ? -d : d) + 64'd32768) >> 16;
+    return (d >= 0) ? int'(longint'(y) + q) : int'(longint'(y) - q);
+  endfunction
+
+  function int clamp_shift(int s);
+    return (s > SHIFT_MAX) ? SHIFT_MAX : s;
+  endfunction
+
+  function void update_headroom();
+    int room;
+    headroom = cfg.limit[0] - window[0];
+    tightest = 0;
+    for (int w = 1; w < 3; w++) begin
+      room = cfg.limit[w] - window[w];
+      if (room < headroom) begin
+        headroom = room;
+        tightest = w;
+      end
+    end
+    i_headroom = cfg.ilimit - i_filt;
+  endfunction
+
+  function void limiter_step();
+    int s;
+    int sum;
+    sum       = rail_pwr[0] + rail_pwr[1];
+    total_pwr = (sum > PWR_MAX) ? PWR_MAX : sum;
+
+    for (int w = 0; w < 3; w++) begin
+      s = clamp_shift(cfg.shift[w]);
+      acc[w] += total_pwr;
+      count[w]++;
+      if (count[w] >= (1 << s)) begin
+        window[w] = ewma(window[w], int'(acc[w] >> s), cfg.alpha[w]);
+        acc[w]    = 0;
+        count[w]  = 0;
+      end
+    end
+
+    s = clamp_shift(cfg.shift[0]);
+    i_acc += snap_i[0];
+    i_count++;
+    if (i_count >= (1 << s)) begin
+      i_filt  = ewma(i_filt, int'(i_acc >> s), cfg.alpha[0]);
+      i_acc   = 0;
+      i_count = 0;
+    end
+
+    update_headroom();
+    evaluate_channels();
+  endfunction
+
+  function void update_lambda();
+    longint next;
+    longint error_value;
+    error_value = longint'(window[tightest]) -
+                  (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
+    next = longint'(lambda) + (error_value >>> cfg.lambda_shift);
+    if (next < cfg.lambda_min) next = cfg.lambda_min;
+    if (next > cfg.lambda_max) next = cfg.lambda_max;
+    lambda = int'(next);
+  endfunction
+
+  // Over and hot flags of the four channels for this microsecond
+  function void evaluate_channels();
+    int limit_value;
+    int guard_value;
+    int value;
+    int sample;
+    int margin;
+    any_hot  = 1'b0;
+    any_over = 1'b0;
+    excess   = 0;
+    for (int n = 0; n < 4; n++) begin
+      if (n < 3) begin
+        limit_value = cfg.limit[n];
+        guard_value = cfg.guard[n];
+        value       = window[n];
+        sample      = total_pwr;
+      end else begin
+        limit_value = cfg.ilimit;
+        guard_value = cfg.iguard;
+        value       = i_filt;
+        sample      = snap_i[0];
+      end
+      if (value - limit_value > overshoot[n]) begin
+        overshoot[n] = value - limit_value;
+      end
+      margin  = (guard_value > (overshoot[n] >> 2)) ? guard_value : (overshoot[n] >> 2);
+      over[n] = value > limit_value - guard_value;
+      hot[n]  = over[n] && (sample > limit_value - margin);
+      if (over[n]) any_over = 1'b1;
+      if (hot[n]) begin
+        any_hot = 1'b1;
+        if (sample - (limit_value - margin) > excess) begin
+          excess = sample - (limit_value - margin);
+        end
+      end
+    end
+  endfunction
+
+  // Ceiling step while any channel is hot
+  function int fall_step();
+    int step;
+    step = 1 + (excess >> cfg.step_shift);
+    return (step > cfg.step_max) ? cfg.step_max : step;
+  endfunction
+
+  function void ceiling_released();
+    for (int n = 0; n < 4; n++) begin
+      overshoot[n] = 0;
+    end
+  endfunction
+endclass

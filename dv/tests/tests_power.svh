@@ -1,0 +1,897 @@
+// ============================================================================
+// tests_power.svh : telemetry and power loop tests
+// ============================================================================
+
+// ============================================================================
+// Power loop settings
+// ============================================================================
+localparam int unsigned PWR_EPOCH_US       = 20;
+localparam int unsigned PWR_FAST_TAU_US    = 50;
+localparam int unsigned PWR_COMPARE_DELAY  = 64;
+localparam int unsigned PWR_VALID_LATENCY  = 8;
+localparam int unsigned PWR_FIXED_CODE     = 230;
+localparam int unsigned PWR_SAFE_FCODE     = 64;
+localparam int unsigned PWR_SAFE_VCODE     = 60;
+localparam int unsigned PWR_LL_GUARD_C     = 20;
+localparam int unsigned PWR_LL_GUARD_U     = 4;
+localparam int unsigned PWR_UNCORE_SEL     = 10;
+localparam int unsigned PWR_SLEW           = 15;
+localparam int unsigned PWR_QUIET          = 'h100;
+localparam int unsigned PWR_OC_FCODE       = 100;
+localparam int unsigned PWR_OC_HOLD_US     = 8;
+localparam int unsigned PWR_CEIL_FLOOR     = 64;
+localparam logic [31:0] PWR_MODE_DROOP_BITS = 32'h30;
+localparam real         PWR_UNIT_W         = 0.020;
+localparam real         PWR_STEADY_LIMIT   = 2.0;
+localparam real         PWR_RECOVERY_LIMIT = 2.0;
+
+// ============================================================================
+// Reference model and monitor
+// ============================================================================
+power_model  pwr_model;
+power_config pwr_cfg;
+
+bit     pwr_monitor_on;
+bit     pwr_trace;
+bit     pwr_ceiling_check_on;
+int     pwr_compare_wait;
+int     pwr_since_tick;
+int     pwr_prev_ceiling;
+bit     pwr_prev_active;
+bit     pwr_active_seen;
+int     pwr_rail_checks;
+int     pwr_limit_checks;
+int     pwr_ceiling_checks;
+int     pwr_max_total;
+int     pwr_mismatches;
+longint pwr_commit_cycle;
+event   pwr_us_done;
+
+initial begin
+  pwr_model            = new();
+  pwr_cfg              = new();
+  pwr_monitor_on       = 1'b0;
+  pwr_trace            = $test$plusargs("PWR_TRACE");
+  pwr_ceiling_check_on = 1'b0;
+  pwr_compare_wait     = 0;
+  pwr_since_tick       = 0;
+  pwr_prev_ceiling     = 255;
+  pwr_prev_active      = 1'b0;
+  pwr_active_seen      = 1'b0;
+  pwr_rail_checks      = 0;
+  pwr_limit_checks     = 0;
+  pwr_ceiling_checks   = 0;
+  pwr_max_total        = 0;
+  pwr_mismatches       = 0;
+  pwr_commit_cycle     = -1;
+end
+
+// Mismatches are capped in the log so that a broken unit does not drown it
+task automatic pwr_mismatch(input string msg);
+  pwr_mismatches++;
+  if (pwr_mismatches <= 20) begin
+    error(msg);
+  end else begin
+    error_count++;
+  end
+endtask
+
+task automatic pwr_compare(input string what, input longint seen, input longint expected);
+  if (seen != expected) begin
+    pwr_mismatch($sformatf("%s is %0d, model %0d", what, seen, expected));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Ceiling rules of the microsecond just evaluated
+// ----------------------------------------------------------------------------
+task automatic pwr_check_ceiling();
+  int  ceiling;
+  bit  active;
+  int  expected;
+  ceiling = int'(u_dut.limit_bus.ceiling);
+  active  = u_dut.limit_bus.ceil_active;
+
+  if (!pwr_model.enabled) begin
+    if (active || ceiling != 255) begin
+      pwr_mismatch($sformatf("ceiling %0d active %0b while disabled", ceiling, active));
+    end
+  end else if (pwr_model.any_hot) begin
+    if (!active) begin
+      pwr_mismatch("ceiling inactive with a hot channel");
+    end else if (pwr_prev_active) begin
+      expected = pwr_prev_ceiling - pwr_model.fall_step();
+      if (expected < pwr_model.cfg.ceil_floor) begin
+        expected = pwr_model.cfg.ceil_floor;
+      end
+      if (expected > pwr_prev_ceiling) begin
+        expected = pwr_prev_ceiling;
+      end
+      pwr_compare("falling ceiling", ceiling, expected);
+    end else if (ceiling < pwr_model.cfg.ceil_floor) begin
+      pwr_mismatch($sformatf("ceiling started at %0d, below the floor", ceiling));
+    end
+  end else if (pwr_model.any_over) begin
+    if (active != pwr_prev_active || (active && ceiling != pwr_prev_ceiling)) begin
+      pwr_mismatch($sformatf("ceiling moved from %0d/%0b to %0d/%0b while holding",
+                             pwr_prev_ceiling, pwr_prev_active, ceiling, active));
+    end
+  end else if (pwr_prev_active) begin
+    if (active && ceiling != pwr_prev_ceiling && ceiling != pwr_prev_ceiling + 1) begin
+      pwr_mismatch($sformatf("ceiling moved from %0d to %0d while rising", pwr_prev_ceiling,
+                             ceiling));
+    end
+  end else if (active) begin
+    pwr_mismatch("ceiling activated with no channel hot");
+  end
+
+  if (active && ceiling == 255) begin
+    pwr_mismatch("active ceiling reads 255");
+  end
+  if (!active && ceiling != 255) begin
+    pwr_mismatch($sformatf("inactive ceiling reads %0d", ceiling));
+  end
+  if (pwr_prev_active && !active) begin
+    pwr_model.ceiling_released();
+  end
+  if (active) begin
+    pwr_active_seen = 1'b1;
+  end
+  pwr_prev_ceiling = ceiling;
+  pwr_prev_active  = active;
+  pwr_ceiling_checks++;
+endtask
+
+// ----------------------------------------------------------------------------
+// Limiter outputs after the microsecond's update
+// ----------------------------------------------------------------------------
+task automatic pwr_check_limiter();
+  pwr_compare("TOTAL_PWR", u_dut.limit_bus.total_pwr, pwr_model.total_pwr);
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    pwr_compare($sformatf("window %0d", w), u_dut.limit_bus.window[w], pwr_model.window[w]);
+  end
+  pwr_compare("i_filt", u_dut.limit_bus.i_filt, pwr_model.i_filt);
+  pwr_compare("headroom", $signed(u_dut.limit_bus.headroom), pwr_model.headroom);
+  pwr_compare("current headroom", $signed(u_dut.limit_bus.i_headroom), pwr_model.i_headroom);
+  pwr_compare("lambda", u_dut.limit_bus.lambda, pwr_model.lambda);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    pwr_compare($sformatf("rail %0d stale", r), u_dut.telem_bus.stale[r], pwr_model.stale[r]);
+    pwr_compare($sformatf("rail %0d median voltage", r), u_dut.telem_bus.v_med[r],
+                pwr_model.v_med[r]);
+    pwr_compare($sformatf("rail %0d median current", r), u_dut.telem_bus.i_med[r],
+                pwr_model.i_med[r]);
+  end
+  if (pwr_model.total_pwr > pwr_max_total) begin
+    pwr_max_total = pwr_model.total_pwr;
+  end
+  pwr_limit_checks++;
+endtask
+
+// ----------------------------------------------------------------------------
+// Cycle monitor on the sample pins
+// ----------------------------------------------------------------------------
+always @(posedge clk) begin
+  int  v_code [2];
+  int  i_code [2];
+  bit  us_tick;
+  bit  epoch_tick;
+  bit  commit_before;
+
+  if (rst_n !== 1'b1) begin
+    pwr_model.reset();
+    pwr_compare_wait = 0;
+    pwr_since_tick   = 0;
+    pwr_prev_ceiling = 255;
+    pwr_prev_active  = 1'b0;
+  end else begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      v_code[r] = int'(rail_v[r]);
+      i_code[r] = int'(rail_i[r]);
+    end
+    us_tick       = (u_dut.tick_bus.us_tick === 1'b1);
+    epoch_tick    = (u_dut.tick_bus.epoch_tick === 1'b1);
+    commit_before = pwr_model.commit_waiting;
+    pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code);
+    if (commit_before && !pwr_model.commit_waiting) begin
+      pwr_commit_cycle = cycle_count;
+    end
+
+    pwr_since_tick = us_tick ? 0 : pwr_since_tick + 1;
+
+    if (u_dut.telem_bus.pwr_valid === 1'b1) begin
+      pwr_model.power_valid();
+      if (pwr_monitor_on) begin
+        if (pwr_since_tick > PWR_VALID_LATENCY) begin
+          pwr_mismatch($sformatf("power valid %0d cycles after the tick", pwr_since_tick));
+        end
+        for (int r = 0; r < NUM_RAILS; r++) begin
+          pwr_compare($sformatf("rail %0d power", r), u_dut.telem_bus.rail_pwr[r],
+                      pwr_model.rail_pwr[r]);
+        end
+        pwr_rail_checks++;
+      end
+      pwr_compare_wait = PWR_COMPARE_DELAY;
+    end else if (pwr_compare_wait > 0) begin
+      pwr_compare_wait--;
+      if (pwr_compare_wait == 0) begin
+        if (pwr_monitor_on) begin
+          pwr_check_limiter();
+          if (pwr_ceiling_check_on) begin
+            pwr_check_ceiling();
+          end
+        end
+        if (pwr_trace) begin
+          $display("PWR %0d x %0d y %0d %0d %0d limit %0d ceiling %0d/%0b hot %0b over %0b i %0d",
+                   cycle_count / CYCLES_PER_US, pwr_model.total_pwr, pwr_model.window[0],
+                   pwr_model.window[1], pwr_model.window[2], pwr_model.cfg.limit[0],
+                   u_dut.limit_bus.ceiling, u_dut.limit_bus.ceil_active, pwr_model.any_hot,
+                   pwr_model.any_over, pwr_model.snap_i[0]);
+        end
+        ->pwr_us_done;
+      end
+    end
+  end
+end
+
+// ============================================================================
+// Setup
+// ============================================================================
+function automatic int pwr_units(input real watts);
+  return int'(watts / PWR_UNIT_W);
+endfunction
+
+function automatic real pwr_watts(input int units);
+  return real'(units) * PWR_UNIT_W;
+endfunction
+
+// Limits from the scenario: cap_w for the fast window, mid_w and slow_w for
+// the others (no limit when absent)
+function automatic void pwr_config_from_scenario();
+  pwr_cfg          = new();
+  pwr_cfg.gain[0]  = lyr_plant_pkg::rail_gain(lyr_plant_pkg::SAMPLE_I_LSB_COMPUTE);
+  pwr_cfg.gain[1]  = lyr_plant_pkg::rail_gain(lyr_plant_pkg::SAMPLE_I_LSB_UNCORE);
+  pwr_cfg.oc_fcode = PWR_OC_FCODE;
+  pwr_cfg.oc_hold_us = PWR_OC_HOLD_US;
+  pwr_cfg.limit[0] = pwr_units(u_plant.scenario_real("cap_w", 5000.0));
+  pwr_cfg.limit[1] = pwr_units(u_plant.scenario_real("mid_w", 5000.0));
+  pwr_cfg.limit[2] = pwr_units(u_plant.scenario_real("slow_w", 5000.0));
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    if (pwr_cfg.limit[w] > 'h3FFFF) begin
+      pwr_cfg.limit[w] = 'h3FFFF;
+    end
+    pwr_cfg.guard[w] = pwr_cfg.limit[w] / 64;
+  end
+  pwr_cfg.shift[1]   = 2;
+  pwr_cfg.alpha[1]   = 1748;
+  pwr_cfg.shift[2]   = 4;
+  pwr_cfg.alpha[2]   = 2621;
+  pwr_cfg.ceil_floor = PWR_CEIL_FLOOR;
+endfunction
+
+task automatic pwr_write_limits(input power_config cfg);
+  apb_write_ok(ADDR_TELEM_GAIN, cfg.telem_gain_word());
+  apb_write_ok(ADDR_TELEM_CFG, cfg.telem_cfg_word());
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    apb_write_ok(word(ADDR_LIMIT0, w), 32'(cfg.limit[w]));
+  end
+  apb_write_ok(ADDR_GUARD01, cfg.guard01_word());
+  apb_write_ok(ADDR_GUARD2, 32'(cfg.guard[2]));
+  apb_write_ok(ADDR_ALPHA01, cfg.alpha01_word());
+  apb_write_ok(ADDR_ALPHA2, 32'(cfg.alpha[2]));
+  apb_write_ok(ADDR_WSHIFT, cfg.wshift_word());
+  apb_write_ok(ADDR_ILIMIT, cfg.ilimit_word());
+  apb_write_ok(ADDR_LAMBDA_CFG, 32'(cfg.lambda_shift));
+  apb_write_ok(ADDR_LAMBDA_RANGE, cfg.lambda_range_word());
+  apb_write_ok(ADDR_CEIL_CFG, cfg.ceil_cfg_word());
+endtask
+
+// The model takes the new limits at the same epoch tick as the controller
+task automatic pwr_commit(input power_config cfg);
+  pwr_write_limits(cfg);
+  pwr_model.stage(cfg);
+  commit_and_wait();
+endtask
+
+// Samples are placed half a microsecond away from the controller's tick, so
+// that no sample meets a snapshot
+task automatic pwr_align_samples();
+  int plant_phase;
+  do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
+  plant_phase = u_plant.cycle_in_us;
+  u_plant.u_sense_compute.phase_cycles = (plant_phase + 200) % CYCLES_PER_US;
+  u_plant.u_sense_uncore.phase_cycles  = (plant_phase + 210) % CYCLES_PER_US;
+endtask
+
+task automatic pwr_enable();
+  logic [31:0] status;
+  longint      start;
+  apb_write_ok(ADDR_CTRL, 32'h1 << CTRL_EN);
+  pwr_model.set_enabled(1'b1);
+  apb_read_ok(ADDR_STATUS, status);
+  if (!status[STATUS_ENABLED]) begin
+    error($sformatf("enable refused, STATUS 0x%08h", status));
+    return;
+  end
+  start = cycle_count;
+  do begin
+    wait_cycles(256);
+    apb_read_ok(ADDR_STATUS, status);
+  end while (!status[STATUS_RUNNING] && cycle_count - start < 400 * CYCLES_PER_US);
+  if (!status[STATUS_RUNNING]) begin
+    error($sformatf("not running 400 us after enable, STATUS 0x%08h", status));
+  end
+endtask
+
+// Fixed mode at a point above what the cap allows, so the ceiling does the work
+task automatic pwr_setup(input string scenario, input int fixed_code = PWR_FIXED_CODE);
+  load_scenario(scenario);
+  set_max_cycles(longint'(u_plant.scenario_real("run_us", 4000.0)) * CYCLES_PER_US);
+  pwr_align_samples();
+
+  program_vf_tables(default_vf_table(), default_vf_table());
+  set_safe(FCODE_W'(PWR_SAFE_FCODE), VCODE_W'(PWR_SAFE_VCODE), VCODE_W'(PWR_SAFE_VCODE));
+
+  apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(MODE_FIXED));
+  apb_write_ok(ADDR_TIMEBASE, (32'(PWR_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
+                              (32'(CYCLES_PER_US) << TIMEBASE_CPU_LSB));
+  apb_write_ok(ADDR_FIXED0, {4{8'(fixed_code)}});
+  apb_write_ok(ADDR_FIXED1, {4{8'(fixed_code)}});
+  apb_write_ok(ADDR_RAIL_CFG, {4'(PWR_SLEW), 4'(PWR_SLEW), 3'b0, 5'(PWR_UNCORE_SEL),
+                               8'(PWR_LL_GUARD_U), 8'(PWR_LL_GUARD_C)});
+  apb_write_ok(ADDR_QUIET, 32'(PWR_QUIET));
+  pwr_config_from_scenario();
+  pwr_commit(pwr_cfg);
+
+  pwr_monitor_on = 1'b1;
+  pwr_enable();
+  pwr_ceiling_check_on = 1'b1;
+  u_plant.u_invariants.arm();
+  u_plant.start_phases();
+endtask
+
+// ============================================================================
+// Measurements
+// ============================================================================
+task automatic pwr_wait_us(input int count);
+  repeat (count) @(pwr_us_done);
+endtask
+
+// Largest excess of the fast window over its limit, in percent of the limit
+task automatic pwr_steady_excess(input int us, output real worst_pct);
+  real pct;
+  worst_pct = -100.0;
+  repeat (us) begin
+    @(pwr_us_done);
+    pct = 100.0 * real'(pwr_model.window[WIN_FAST] - pwr_model.cfg.limit[WIN_FAST]) /
+          real'(pwr_model.cfg.limit[WIN_FAST]);
+    if (pct > worst_pct) begin
+      worst_pct = pct;
+    end
+  end
+endtask
+
+// Microseconds from the step until the fast window is first back at or under
+// its limit (0 if it never went over, -1 if it never came back), the deepest
+// undershoot and the largest excess after that in percent of the limit, and
+// whether the total power itself went over
+task automatic pwr_recovery(input int us, output int recovery_us, output real undershoot_pct,
+                            output real excess_pct, output bit total_over);
+  int window_trace [$];
+  int limit;
+  int first_over;
+  int lowest;
+  int highest;
+  limit       = pwr_model.cfg.limit[WIN_FAST];
+  total_over  = 1'b0;
+  first_over  = -1;
+  recovery_us = -1;
+  for (int n = 1; n <= us; n++) begin
+    @(pwr_us_done);
+    window_trace.push_back(pwr_model.window[WIN_FAST]);
+    if (first_over < 0 && pwr_model.window[WIN_FAST] > limit) begin
+      first_over = n;
+    end
+    if (first_over >= 0 && recovery_us < 0 && pwr_model.window[WIN_FAST] <= limit) begin
+      recovery_us = n;
+    end
+    if (pwr_model.total_pwr > limit) begin
+      total_over = 1'b1;
+    end
+  end
+  if (first_over < 0) begin
+    recovery_us = 0;
+  end
+  lowest  = limit;
+  highest = 0;
+  if (recovery_us >= 0) begin
+    for (int n = recovery_us; n < us; n++) begin
+      if (window_trace[n] < lowest) lowest = window_trace[n];
+      if (window_trace[n] > highest) highest = window_trace[n];
+    end
+  end
+  undershoot_pct = 100.0 * real'(limit - lowest) / real'(limit);
+  excess_pct     = 100.0 * real'(highest - limit) / real'(limit);
+endtask
+
+// Error when the fast window came back over the cap after recovering
+task automatic pwr_check_excess(input real excess_pct, input string what);
+  if (excess_pct > PWR_STEADY_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the cap after recovering from the %s",
+                    excess_pct, what));
+  end
+endtask
+
+// A test claims nothing unless the monitor compared enough microseconds
+task automatic pwr_finish_checks(input int min_us);
+  if (pwr_rail_checks < min_us || pwr_limit_checks < min_us) begin
+    error($sformatf("only %0d rail and %0d limiter comparisons made", pwr_rail_checks,
+                    pwr_limit_checks));
+  end
+  if (u_plant.u_invariants.total_violations() != 0) begin
+    error($sformatf("%0d plant invariant violations", u_plant.u_invariants.total_violations()));
+  end
+  note($sformatf("power checks: %0d rail, %0d limiter, %0d ceiling, %0d mismatches",
+                 pwr_rail_checks, pwr_limit_checks, pwr_ceiling_checks, pwr_mismatches));
+endtask
+
+task automatic pwr_read_status(output logic [31:0] status);
+  apb_read_ok(ADDR_STATUS, status);
+endtask
+
+// ============================================================================
+// Tests
+// ============================================================================
+task automatic test_glitch_rejection();
+  int  base_power;
+  int  low;
+  int  high;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(300);
+  base_power = pwr_model.rail_pwr[RAIL_COMPUTE];
+  low        = base_power;
+  high       = base_power;
+
+  for (int n = 0; n < 12; n++) begin
+    case (n % 4)
+      0: u_plant.u_sense_compute.inject_glitch(-1, 4095);
+      1: u_plant.u_sense_compute.inject_glitch(4095, -1);
+      2: u_plant.u_sense_compute.inject_glitch(0, 0);
+      default: u_plant.u_sense_uncore.inject_glitch(4095, 4095);
+    endcase
+    repeat (6) begin
+      @(pwr_us_done);
+      if (u_dut.telem_bus.rail_pwr[RAIL_COMPUTE] < low) low = u_dut.telem_bus.rail_pwr[RAIL_COMPUTE];
+      if (u_dut.telem_bus.rail_pwr[RAIL_COMPUTE] > high) high = u_dut.telem_bus.rail_pwr[RAIL_COMPUTE];
+    end
+  end
+
+  if (real'(high - low) > 0.05 * real'(base_power)) begin
+    error($sformatf("compute power moved %0d..%0d around %0d through single glitches", low,
+                    high, base_power));
+  end
+  if (pwr_active_seen) begin
+    error("limiter ceiling activated during glitches below the cap");
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (pwr_model.stale_events[r] != 1) begin
+      error($sformatf("rail %0d changed staleness %0d times through glitches", r,
+                      pwr_model.stale_events[r]));
+    end
+  end
+  pwr_finish_checks(300);
+endtask
+
+task automatic test_stale_recovery(input int rail);
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  int          held_power;
+  int          stale_us;
+
+  pwr_setup("dv/tests/cases/pwr_cap.scn");
+  pwr_wait_us(400);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+
+  stale_us = 30;
+  if (rail == RAIL_COMPUTE) begin
+    u_plant.u_sense_compute.start_dropout(stale_us);
+  end else begin
+    u_plant.u_sense_uncore.start_dropout(stale_us);
+  end
+  pwr_wait_us(10);
+  held_power = pwr_model.rail_pwr[rail];
+  pwr_read_status(status);
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (!status[STATUS_STALE + rail]) begin
+    error($sformatf("rail %0d not stale 10 us into a dropout (STATUS 0x%08h)", rail, status));
+  end
+  if (status[STATUS_STALE + (1 - rail)]) begin
+    error($sformatf("rail %0d stale during a dropout of rail %0d", 1 - rail, rail));
+  end
+  if (!irq_status[IRQ_STALE]) begin
+    error("IRQ_STATUS.STALE not set when the rail went stale");
+  end
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_STALE);
+
+  repeat (10) begin
+    @(pwr_us_done);
+    if (u_dut.telem_bus.rail_pwr[rail] != held_power) begin
+      error($sformatf("stale rail %0d power moved from %0d to %0d", rail, held_power,
+                      u_dut.telem_bus.rail_pwr[rail]));
+    end
+  end
+
+  pwr_wait_us(stale_us);
+  pwr_read_status(status);
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (status[STATUS_STALE + rail]) begin
+    error($sformatf("rail %0d still stale after samples resumed", rail));
+  end
+  if (!irq_status[IRQ_STALE]) begin
+    error("IRQ_STATUS.STALE not set when the rail became fresh");
+  end
+  if (pwr_model.stale_events[rail] < 3) begin
+    error("model saw no stale and fresh transition");
+  end
+  pwr_wait_us(200);
+  pwr_finish_checks(600);
+endtask
+
+task automatic test_oc_alert_ceiling();
+  logic [31:0] status;
+  logic [31:0] ceiling;
+  logic [31:0] irq_status;
+  logic [31:0] grants [2];
+  real         top_ghz;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(200);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+
+  // Compute alert
+  u_plant.u_sense_compute.oc_force = 1'b1;
+  wait_cycles(8);
+  pwr_read_status(status);
+  apb_read_ok(ADDR_CEILING, ceiling);
+  if (!status[STATUS_OC + RAIL_COMPUTE] || !status[STATUS_OC_ACTIVE]) begin
+    error($sformatf("compute alert not seen in STATUS 0x%08h", status));
+  end
+  if (ceiling[23:16] != PWR_OC_FCODE || !ceiling[24]) begin
+    error($sformatf("CEILING 0x%08h, expected overcurrent code %0d active", ceiling,
+                    PWR_OC_FCODE));
+  end
+  pwr_wait_us(60);
+  apb_read_ok(ADDR_GRANT0, grants[0]);
+  apb_read_ok(ADDR_GRANT1, grants[1]);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (grants[c/4][8*(c%4)+:8] > PWR_OC_FCODE) begin
+      error($sformatf("cluster %0d grant %0d above the overcurrent ceiling", c,
+                      grants[c/4][8*(c%4)+:8]));
+    end
+    if (u_plant.f_ghz[c] > lyr_plant_pkg::fcode_to_ghz(PWR_OC_FCODE) + 1.0e-6) begin
+      error($sformatf("cluster %0d still at %0.3f GHz 60 us into the alert", c,
+                      u_plant.f_ghz[c]));
+    end
+  end
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_OC_COMPUTE] || irq_status[IRQ_OC_UNCORE]) begin
+    error($sformatf("IRQ_STATUS 0x%04h after a compute alert", irq_status));
+  end
+
+  // Hold after the alert falls
+  u_plant.u_sense_compute.oc_force = 1'b0;
+  do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
+  wait_us(PWR_OC_HOLD_US - 2);
+  pwr_read_status(status);
+  if (!status[STATUS_OC_ACTIVE]) begin
+    error("overcurrent ceiling released before OC_HOLD_US");
+  end
+  wait_us(4);
+  pwr_read_status(status);
+  if (status[STATUS_OC_ACTIVE] || status[STATUS_OC + RAIL_COMPUTE]) begin
+    error($sformatf("overcurrent ceiling still active after OC_HOLD_US (STATUS 0x%08h)",
+                    status));
+  end
+
+  // Uncore alert: interrupt only
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+  pwr_wait_us(100);
+  top_ghz = u_plant.f_ghz[0];
+  u_plant.u_sense_uncore.oc_force = 1'b1;
+  pwr_wait_us(40);
+  pwr_read_status(status);
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (!status[STATUS_OC + RAIL_UNCORE] || status[STATUS_OC_ACTIVE]) begin
+    error($sformatf("uncore alert: STATUS 0x%08h", status));
+  end
+  if (!irq_status[IRQ_OC_UNCORE] || irq_status[IRQ_OC_COMPUTE]) begin
+    error($sformatf("IRQ_STATUS 0x%04h after an uncore alert", irq_status));
+  end
+  if (u_plant.f_ghz[0] < top_ghz - 1.0e-6) begin
+    error("an uncore alert lowered a cluster frequency");
+  end
+  u_plant.u_sense_uncore.oc_force = 1'b0;
+  pwr_wait_us(20);
+  pwr_finish_checks(400);
+endtask
+
+// Lower the fast limit by the scenario's step and time the way back
+task automatic pwr_cap_step_run(input real step_pct, input string prefix);
+  int  recovery_us;
+  real undershoot_pct;
+  real worst_pct;
+  real excess_pct;
+  bit  total_over;
+  power_config lowered;
+
+  pwr_steady_excess(400, worst_pct);
+  lowered          = pwr_cfg.copy();
+  lowered.limit[0] = int'(real'(pwr_cfg.limit[0]) * (1.0 - step_pct / 100.0));
+  lowered.guard[0] = lowered.limit[0] / 64;
+  pwr_write_limits(lowered);
+  pwr_model.stage(lowered);
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  do @(posedge clk); while (pwr_model.commit_waiting);
+
+  pwr_recovery(8 * PWR_FAST_TAU_US, recovery_us, undershoot_pct, excess_pct, total_over);
+  if (!total_over) begin
+    error("power never went over the lowered cap, so the step was not exercised");
+  end
+  pwr_check_excess(excess_pct, "cap step");
+  if (recovery_us < 0) begin
+    error($sformatf("fast window not under the cap %0d us after a %0.0f%% step",
+                    8 * PWR_FAST_TAU_US, step_pct));
+    recovery_us = 8 * PWR_FAST_TAU_US;
+  end
+  $display("METRIC %s_recovery_windows %0.2f windows target %0.0f", prefix,
+           real'(recovery_us) / real'(PWR_FAST_TAU_US), PWR_RECOVERY_LIMIT);
+  $display("METRIC %s_undershoot_pct %0.2f pct target none", prefix, undershoot_pct);
+  if (real'(recovery_us) > PWR_RECOVERY_LIMIT * real'(PWR_FAST_TAU_US)) begin
+    error($sformatf("back under the cap after %0d us, more than two fast windows",
+                    recovery_us));
+  end
+  pwr_cfg = lowered;
+endtask
+
+task automatic test_cap_step();
+  pwr_setup("dv/tests/cases/pwr_cap.scn");
+  pwr_cap_step_run(u_plant.scenario_real("step_pct", 20.0), "cap_step");
+  if (!pwr_active_seen) begin
+    error("limiter ceiling never activated");
+  end
+  pwr_finish_checks(800);
+endtask
+
+task automatic test_workload_step();
+  int  recovery_us;
+  real undershoot_pct;
+  real worst_pct;
+  real excess_pct;
+  bit  total_over;
+  int  applied;
+
+  pwr_setup("dv/tests/cases/pwr_workload_step.scn");
+  pwr_steady_excess(int'(u_plant.scenario_real("step_at_us", 500.0)) - 20, worst_pct);
+  applied = u_plant.phases_applied;
+  do @(posedge clk); while (u_plant.phases_applied == applied);
+  pwr_recovery(8 * PWR_FAST_TAU_US, recovery_us, undershoot_pct, excess_pct, total_over);
+  if (!total_over) begin
+    error("power never went over the cap after the workload step");
+  end
+  pwr_check_excess(excess_pct, "workload step");
+  if (recovery_us < 0) begin
+    error("fast window not under the cap after the workload step");
+    recovery_us = 8 * PWR_FAST_TAU_US;
+  end
+  $display("METRIC workload_step_recovery_windows %0.2f windows target %0.0f",
+           real'(recovery_us) / real'(PWR_FAST_TAU_US), PWR_RECOVERY_LIMIT);
+  $display("METRIC workload_step_undershoot_pct %0.2f pct target none", undershoot_pct);
+  if (real'(recovery_us) > PWR_RECOVERY_LIMIT * real'(PWR_FAST_TAU_US)) begin
+    error($sformatf("back under the cap %0d us after the workload step", recovery_us));
+  end
+  pwr_finish_checks(600);
+endtask
+
+task automatic test_cap_steady();
+  real worst_pct;
+  real window_sum;
+  real mean_under_pct;
+  pwr_setup("dv/tests/cases/pwr_cap.scn");
+  pwr_wait_us(300);
+  window_sum = 0.0;
+  fork
+    pwr_steady_excess(1500, worst_pct);
+    repeat (1500) begin
+      @(pwr_us_done);
+      window_sum += real'(pwr_model.window[WIN_FAST]);
+    end
+  join
+  mean_under_pct = 100.0 - 100.0 * window_sum / 1500.0 / real'(pwr_model.cfg.limit[WIN_FAST]);
+  $display("METRIC steady_mean_under_cap_pct %0.2f pct target none", mean_under_pct);
+  if (worst_pct < 0.0) begin
+    worst_pct = 0.0;
+  end
+  $display("METRIC steady_max_over_cap_pct %0.2f pct target %0.0f", worst_pct,
+           PWR_STEADY_LIMIT);
+  if (worst_pct > PWR_STEADY_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the cap in steady state", worst_pct));
+  end
+  if (!pwr_active_seen) begin
+    error("limiter ceiling never activated, so the cap was not exercised");
+  end
+  pwr_finish_checks(1500);
+endtask
+
+task automatic test_mid_slow_limits_fixed();
+  int  slow_limit;
+  int  worst;
+  int  unlimited_power;
+
+  pwr_setup("dv/tests/cases/pwr_mid_slow.scn");
+  slow_limit      = pwr_model.cfg.limit[WIN_SLOW];
+  unlimited_power = pwr_units(u_plant.scenario_real("expect_w", 0.0));
+  pwr_wait_us(int'(u_plant.scenario_real("settle_us", 2000.0)));
+  worst = 0;
+  repeat (500) begin
+    @(pwr_us_done);
+    if (pwr_model.window[WIN_SLOW] > worst) begin
+      worst = pwr_model.window[WIN_SLOW];
+    end
+  end
+  $display("METRIC mid_slow_max_over_slow_pct %0.2f pct target %0.0f",
+           100.0 * real'(worst - slow_limit) / real'(slow_limit), PWR_STEADY_LIMIT);
+  if (real'(worst) > real'(slow_limit) * (1.0 + PWR_STEADY_LIMIT / 100.0)) begin
+    error($sformatf("slow window at %0d, over its limit %0d", worst, slow_limit));
+  end
+  if (pwr_model.window[WIN_FAST] >= pwr_model.cfg.limit[WIN_FAST]) begin
+    error("fast window reached its limit, so the slow limit was not the one enforced");
+  end
+  if (unlimited_power <= slow_limit) begin
+    error("scenario fixed point is not above the slow limit");
+  end
+  if (!pwr_active_seen) begin
+    error("limiter ceiling never activated for the slow limit");
+  end
+  pwr_finish_checks(1000);
+endtask
+
+// R4: both rails near full scale with unequal gains; the 18-bit sum must pass
+// 16 bits without wrapping and the cap must still hold
+task automatic test_unequal_rail_gains_full_scale();
+  real worst_pct;
+
+  u_plant.u_sense_compute.v_scale = 1.5;
+  u_plant.u_sense_compute.i_scale = 1.3;
+  u_plant.u_sense_uncore.v_scale  = 1.9;
+  u_plant.u_sense_uncore.i_scale  = 12.0;
+  pwr_setup("dv/tests/cases/pwr_full_scale.scn");
+
+  // Gains well apart and large enough to push the sum past 16 bits
+  pwr_cfg.gain[0] = 'hFFFF;
+  pwr_cfg.gain[1] = 'hE000;
+  pwr_commit(pwr_cfg);
+  pwr_wait_us(600);
+  pwr_steady_excess(600, worst_pct);
+  if (worst_pct < 0.0) begin
+    worst_pct = 0.0;
+  end
+  $display("METRIC full_scale_max_over_cap_pct %0.2f pct target %0.0f", worst_pct,
+           PWR_STEADY_LIMIT);
+  if (pwr_max_total <= 'hFFFF) begin
+    error($sformatf("total power peaked at %0d, never past 16 bits", pwr_max_total));
+  end
+  if (worst_pct > PWR_STEADY_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the cap at full scale", worst_pct));
+  end
+  if (!pwr_active_seen) begin
+    error("limiter ceiling never activated at full scale");
+  end
+  pwr_finish_checks(1000);
+endtask
+
+// The limiter's bound checker counts flop-cycles with enables low while its
+// measure flag is set, and prints the figure itself at the end
+task automatic test_limiter_enable_fraction();
+  real worst_pct;
+  real low_pct;
+  pwr_setup("dv/tests/cases/pwr_cap.scn");
+  pwr_wait_us(300);
+  u_dut.u_limit.u_sva.measure_en = 1'b1;
+  pwr_steady_excess(800, worst_pct);
+  u_dut.u_limit.u_sva.measure_en = 1'b0;
+  if (u_dut.u_limit.u_sva.flop_cycles == 0) begin
+    error("limiter checker measured no flop-cycles");
+  end else begin
+    low_pct = 100.0 * real'(u_dut.u_limit.u_sva.flop_cycles_low) /
+              real'(u_dut.u_limit.u_sva.flop_cycles);
+    note($sformatf("limiter enables low for %0.2f%% of flop-cycles", low_pct));
+    if (low_pct < 90.0) begin
+      error($sformatf("limiter enables low for %0.2f%% of flop-cycles, under 90%%", low_pct));
+    end
+  end
+  if (!pwr_active_seen) begin
+    error("limiter ceiling never activated during the measurement");
+  end
+  pwr_finish_checks(800);
+endtask
+
+// Random workloads, noise, glitches and cap steps on a fixed seed
+task automatic test_power_random(input int seed);
+  int  clusters;
+  real cap_w;
+  real worst_pct;
+  real steady_worst;
+  real step_pct;
+  real cluster_w;
+  int  steps;
+
+  void'($urandom(seed));
+  pwr_setup("dv/tests/cases/pwr_random.scn");
+
+  steady_worst = 0.0;
+  steps        = 2 + $urandom_range(2);
+  for (int n = 0; n < steps; n++) begin
+    clusters = $urandom_range(NUM_CLUSTERS - 1);
+    for (int c = 0; c <= clusters; c++) begin
+      if ($urandom_range(1) == 0) begin
+        u_plant.set_workload(c, "compute", 6.0 + real'($urandom_range(80)) / 10.0, 1024.0,
+                             1.0e6, 1.0, 3.0, 0.01);
+      end else begin
+        u_plant.set_workload(c, "memory", 6.0 + real'($urandom_range(80)) / 10.0, 1024.0,
+                             600.0 + real'($urandom_range(1200)), 1.0, 3.0, 0.01);
+      end
+    end
+    u_plant.u_sense_compute.noise_lsb = real'($urandom_range(4));
+    u_plant.u_sense_uncore.noise_lsb  = real'($urandom_range(4));
+    if ($urandom_range(1) == 1) begin
+      u_plant.u_sense_compute.inject_glitch(-1, 4095);
+    end
+
+    pwr_wait_us(300);
+    pwr_steady_excess(300, worst_pct);
+    if (worst_pct > steady_worst) begin
+      steady_worst = worst_pct;
+    end
+
+    step_pct = 10.0 + real'($urandom_range(15));
+    cluster_w = pwr_watts(pwr_model.total_pwr);
+    note($sformatf("random step %0d: total %0.1f W, cap step %0.0f%%", n, cluster_w, step_pct));
+    pwr_cap_step_run(step_pct, $sformatf("random_%0d_step_%0d", seed, n));
+  end
+
+  cap_w = pwr_watts(pwr_model.cfg.limit[WIN_FAST]);
+  $display("METRIC random_%0d_steady_max_over_cap_pct %0.2f pct target %0.0f", seed,
+           steady_worst < 0.0 ? 0.0 : steady_worst, PWR_STEADY_LIMIT);
+  if (steady_worst > PWR_STEADY_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over a %0.1f W cap", steady_worst, cap_w));
+  end
+  pwr_finish_checks(1000);
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic run_power_test(input string name, output bit found);
+  int seed;
+  found = 1'b1;
+  case (name)
+    "glitch_rejection":              test_glitch_rejection();
+    "stale_recovery_compute":        test_stale_recovery(RAIL_COMPUTE);
+    "stale_recovery_uncore":         test_stale_recovery(RAIL_UNCORE);
+    "oc_alert_ceiling":              test_oc_alert_ceiling();
+    "cap_step":                      test_cap_step();
+    "workload_step":                 test_workload_step();
+    "cap_steady":                    test_cap_steady();
+    "mid_slow_limits_fixed":         test_mid_slow_limits_fixed();
+    "unequal_rail_gains_full_scale": test_unequal_rail_gains_full_scale();
+    "limiter_enable_fraction":       test_limiter_enable_fraction();
+    default: begin
+      if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
+        seed = name.substr(13, name.len() - 1).atoi();
+        test_power_random(seed);
+      end else begin
+        found = 1'b0;
+      end
+    end
+  endcase
+endtask
