@@ -788,8 +788,8 @@ value and the latest median current as its sample. For channel *i* with limit
 L, guard G, value y and sample x:
 
 - the channel is *over* when y > L − G,
-- its overshoot O is the largest y − L seen (at least 0) since the ceiling
-  last released,
+- its overshoot O is the largest y − L seen (at least 0) since the channel
+  was last not over, or since the ceiling last released,
 - its margin is M = max(G, O >> 2),
 - the channel is *hot* when it is over and x > L − M.
 

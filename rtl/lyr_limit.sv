@@ -411,7 +411,9 @@ module lyr_limit
     end
   end
 
-  // Overshoot since the last release, never below 0
+  // Overshoot of the present excursion, never below 0. It restarts whenever
+  // the channel is not over, so that an old cap step does not keep the margin
+  // wide and the ceiling cycling far below the limit in steady running.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overshoot_q  <= '0;
@@ -421,11 +423,15 @@ module lyr_limit
       iovershoot_q <= '0;
     end else if (en_overshoot) begin
       for (int k = 0; k < NUM_WINDOWS; k++) begin
-        if (yl_q[k] > $signed({1'b0, overshoot_q[k]})) begin
+        if ((yl_q[k] + $signed({4'b0, guard[k]})) <= 0) begin
+          overshoot_q[k] <= '0;
+        end else if (yl_q[k] > $signed({1'b0, overshoot_q[k]})) begin
           overshoot_q[k] <= yl_q[k][PWR_W-1:0];
         end
       end
-      if (iyl_q > $signed({1'b0, iovershoot_q})) begin
+      if ((iyl_q + $signed({1'b0, cfg.limit_cfg.iguard})) <= 0) begin
+        iovershoot_q <= '0;
+      end else if (iyl_q > $signed({1'b0, iovershoot_q})) begin
         iovershoot_q <= iyl_q[SAMPLE_W-1:0];
       end
     end
