@@ -1,0 +1,127 @@
+# ============================================================================
+# flow.mk : tool commands behind the make targets
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Tools
+# ----------------------------------------------------------------------------
+VERILATOR   ?= verilator
+SLANG       ?= slang
+POPPY       ?= poppy
+GATESYN     ?= gatesyn
+PYTHON      ?= python3
+
+REQUIRE_TOOL = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+
+# Tools the checks in CI call; laypnr and eqcheck serve no target yet
+.PHONY: tools-check
+tools-check:
+	@status=0; \
+	  for tool in $(VERILATOR) $(SLANG) $(POPPY) $(GATESYN) $(PYTHON); do \
+	    if command -v $$tool >/dev/null 2>&1; then \
+	      echo "found $$tool: $$($$tool --version 2>&1 | head -1)"; \
+	    else \
+	      echo "error: $$tool is not installed" >&2; status=1; \
+	    fi; \
+	  done; \
+	  exit $$status
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_WC_LIBS  = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# Macros last: the first Liberty file sets the time unit
+ASAP7_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeram7_256x32.lib \
+                   $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
+MACRO_NAMES      = fakeram7_256x32 fakeram7_128x64
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator and slang, design alone and with the bound checkers
+# ----------------------------------------------------------------------------
+LINT_DIR = $(BUILD)/lint
+
+.PHONY: lint-verilator lint-slang
+lint-verilator:
+	$(call REQUIRE_TOOL,$(VERILATOR))
+	@mkdir -p $(LINT_DIR)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP) \
+	  2>&1 | tee $(LINT_DIR)/verilator.log
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) -f $(MACRO_F) -f $(SVA_F) --top-module $(TOP) \
+	  2>&1 | tee $(LINT_DIR)/verilator_sva.log
+
+lint-slang:
+	$(call REQUIRE_TOOL,$(SLANG))
+	@mkdir -p $(LINT_DIR)
+	$(SLANG) -Wextra -Werror -f $(RTL_F) -f $(MACRO_F) --top $(TOP) \
+	  2>&1 | tee $(LINT_DIR)/slang.log
+	$(SLANG) -Wextra -Werror -f $(RTL_F) -f $(MACRO_F) -f $(SVA_F) --top $(TOP) \
+	  2>&1 | tee $(LINT_DIR)/slang_sva.log
+
+# ----------------------------------------------------------------------------
+# Simulation: Poppy regression, Verilator smoke build
+# ----------------------------------------------------------------------------
+TEST_DIR      = $(BUILD)/test
+TEST_TIMEOUT ?= 900
+
+.PHONY: regress
+regress:
+	$(call REQUIRE_TOOL,$(POPPY))
+	@mkdir -p $(TEST_DIR)
+	$(PYTHON) tools/regress.py --list $(REGRESS_LIST) --root $(ROOT) --out $(TEST_DIR) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --results $(TEST_DIR)/results.tsv
+
+VTEST_DIR   = $(BUILD)/vtest
+VTEST_TEST ?= smoke
+VTEST_SEED ?= 1
+
+# Warnings stay visible but do not stop the build, because lint already holds
+# the design to -Wall and testbench code is not linted to that level. The
+# build runs at -O0 in both Verilator and the C++ compiler because it proves
+# compatibility, not speed, and that cuts it from about six minutes to under two.
+.PHONY: vtest-run
+vtest-run:
+	$(call REQUIRE_TOOL,$(VERILATOR))
+	@test -f $(TB_F) || { echo "error: $(TB_F) missing" >&2; exit 1; }
+	@mkdir -p $(VTEST_DIR)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -O0 -CFLAGS -O0 -j $(JOBS) -Mdir $(VTEST_DIR)/obj \
+	  -f $(TB_F) --top-module tb > $(VTEST_DIR)/build.log 2>&1 || { tail -40 $(VTEST_DIR)/build.log; exit 1; }
+	status=0; \
+	  $(VTEST_DIR)/obj/Vtb +TEST=$(VTEST_TEST) +verilator+seed+$(VTEST_SEED) > $(VTEST_DIR)/log 2>&1 \
+	  || status=$$?; tail -5 $(VTEST_DIR)/log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' $(VTEST_DIR)/log \
+	  && ! grep -qE 'TEST FAILED|^%(Error|Fatal)|Assertion failed' $(VTEST_DIR)/log \
+	  || { echo "vtest: $(VTEST_TEST) FAILED" >&2; exit 1; }
+	@echo "vtest: 1 passed, 0 failed"
+
+# ----------------------------------------------------------------------------
+# Elaboration checks: gatesyn lint under the chip rules
+# ----------------------------------------------------------------------------
+ELAB_DIR = $(BUILD)/elab
+
+.PHONY: elab-run
+elab-run:
+	$(call REQUIRE_TOOL,$(GATESYN))
+	@mkdir -p $(ELAB_DIR)
+	status=0; \
+	  $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
+	  $(foreach m,$(MACRO_MODELS),--ours $(m)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) \
+	  --lists $(ELAB_DIR)/ -f $(RTL_F) > $(ELAB_DIR)/elab.log 2>&1 || status=$$?; \
+	  cat $(ELAB_DIR)/elab.log; exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesis and slow-corner timing: gatesyn
+# ----------------------------------------------------------------------------
+SYNTH_DIR = $(BUILD)/synth
+
+.PHONY: synth-run
+synth-run:
+	$(call REQUIRE_TOOL,$(GATESYN))
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	$(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SDC) $(SYNTH_DIR) $(JOBS) \
+	  $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(PYTHON) tools/synth_report.py --log $(SYNTH_DIR)/synth.log \
+	  --netlist $(SYNTH_DIR)/$(TOP).v --out $(SYNTH_DIR)/summary.rpt
