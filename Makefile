@@ -1,0 +1,66 @@
+# ============================================================================
+# Makefile : lint, regression, elaboration, synthesis and mutants
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS   += --no-builtin-rules
+
+export PYTHONDONTWRITEBYTECODE := 1
+
+# ----------------------------------------------------------------------------
+# Design and build settings
+# ----------------------------------------------------------------------------
+TOP          ?= lyr_pmc
+ROOT         ?= .
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+
+RTL_F        ?= rtl/lyr_pmc.f
+SVA_F        ?= rtl/lyr_pmc_sva.f
+MACRO_F      ?= rtl/macro_models/macro_models.f
+MACRO_MODELS ?= rtl/macro_models/fakeram7_256x32.sv rtl/macro_models/fakeram7_128x64.sv
+TB_F         ?= dv/tb.f
+REGRESS_LIST ?= dv/regress.list
+LINT_WAIVERS ?= rtl/lint/verilator.vlt
+SDC          ?= syn/lyr_pmc.sdc
+
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_WAIVE ?= dv/mutants/waivers.tsv
+MUTANT_UNITS ?= ram_1rw timebase
+MUTANT_COUNT ?= 4
+MUTANT_SEED  ?= 20261220
+
+# Tool commands
+include tools/flow.mk
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: all lint test vtest elab synth mutants mutant-draw clean tools-check
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+test: regress vtest
+
+vtest: vtest-run
+
+elab: elab-run
+
+synth: synth-run
+
+# New rows that do not build leave the table again in the pruning run
+mutant-draw:
+	$(PYTHON) scripts/mutant_draw.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
+	  --count $(MUTANT_COUNT) --seed $(MUTANT_SEED) --filelist $(RTL_F)
+	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
+	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --prune
+
+mutants:
+	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
+	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,31 @@
+// Design sources in dependency order, paths from the repository root
+rtl/lyr_pkg.sv
+rtl/lyr_regs_pkg.sv
+rtl/lyr_cfg_if.sv
+rtl/lyr_tick_if.sv
+rtl/lyr_telem_if.sv
+rtl/lyr_limit_if.sv
+rtl/lyr_proxy_if.sv
+rtl/lyr_climb_if.sv
+rtl/lyr_therm_if.sv
+rtl/lyr_grant_if.sv
+rtl/lyr_dvfs_if.sv
+rtl/lyr_droop_if.sv
+rtl/lyr_event_if.sv
+rtl/lyr_stat_if.sv
+rtl/lyr_log_bus_if.sv
+rtl/lyr_ram_1rw.sv
+rtl/lyr_timebase.sv
+rtl/lyr_regs_shadow.sv
+rtl/lyr_regs_tables.sv
+rtl/lyr_regs.sv
+rtl/lyr_telem.sv
+rtl/lyr_limit.sv
+rtl/lyr_arb.sv
+rtl/lyr_dvfs_ctrl.sv
+rtl/lyr_dvfs_fmax.sv
+rtl/lyr_dvfs_rail.sv
+rtl/lyr_dvfs_clk.sv
+rtl/lyr_dvfs_event.sv
+rtl/lyr_dvfs.sv
+rtl/lyr_pmc.sv

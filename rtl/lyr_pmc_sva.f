@@ -1,0 +1,7 @@
+// Bound checkers, paths from the repository root
+rtl/sva/lyr_timebase_sva.sv
+rtl/sva/lyr_regs_sva.sv
+rtl/sva/lyr_telem_sva.sv
+rtl/sva/lyr_limit_sva.sv
+rtl/sva/lyr_arb_sva.sv
+rtl/sva/lyr_dvfs_sva.sv
