@@ -1,0 +1,6 @@
+// RAM wrapper unit test, paths from the repository root
+rtl/lyr_ram_1rw.sv
+rtl/macro_models/fakeram7_256x32.sv
+rtl/macro_models/fakeram7_128x64.sv
+dv/unit/ram/tb_ram_port.sv
+dv/unit/ram/tb_ram.sv

@@ -1,0 +1,2 @@
+rtl/macro_models/fakeram7_256x32.sv
+rtl/macro_models/fakeram7_128x64.sv
