@@ -54,7 +54,6 @@ module lyr_arb
     logic [VF_ENTRIES-1:0]   above_safe;
     logic [VF_ENTRIES-1:0]   above_top;
     logic                    safe_active;
-    vcode_t                  safe_vcode_c;
     vcode_t                  uncore_target;
   } stage2_t;
 
@@ -64,6 +63,7 @@ module lyr_arb
   entries_t s1_entries_q;
   stage2_t  s2_next;
   stage2_t  s2_q;
+  entries_t s2_entries_next;
   entries_t s2_entries_q;
 
   // Balanced tree keeps the 8-way maximum at three compare levels
@@ -102,11 +102,11 @@ module lyr_arb
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      unique case (cfg.arb_cfg.mode)
+      case (cfg.arb_cfg.mode)
         MODE_FIXED:   mode_request[c] = cfg.arb_cfg.fixed[c];
-        MODE_CLIMB:   mode_request[c] = climb.request[c];
-        MODE_EFFIC:   mode_request[c] = climb.request[c];
         MODE_THERMAL: mode_request[c] = cfg.arb_cfg.fmax[c];
+        // Cap-and-climb and energy efficiency
+        default:      mode_request[c] = climb.request[c];
       endcase
 
       s1_next.unprotected[c] = min_fcode(mode_request[c], cfg.arb_cfg.fmax[c]);
@@ -211,6 +211,23 @@ module lyr_arb
     end
   end
 
+  // The SAFE.VCODE_C floor is applied to every entry here, because after the
+  // entry select it misses the cycle. The select picks one code, so the result
+  // is the same.
+  always_comb begin
+    s2_entries_next = s1_entries_q;
+    if (s1_q.safe_active) begin
+      for (int j = 0; j < VF_ENTRIES; j++) begin
+        if (s1_q.safe_vcode_c > s1_entries_q.guarded[j]) begin
+          s2_entries_next.guarded[j] = s1_q.safe_vcode_c;
+        end
+      end
+      if (s1_q.safe_vcode_c > s1_entries_q.fallback) begin
+        s2_entries_next.fallback = s1_q.safe_vcode_c;
+      end
+    end
+  end
+
   assign s2_next.hop_ok        = s1_q.hop_ok;
   assign s2_next.request_max   = max_over_clusters(request);
   assign s2_next.free_max      = max_over_clusters(request_free);
@@ -218,7 +235,6 @@ module lyr_arb
   assign s2_next.safe_fcode    = s1_q.safe_fcode;
   assign s2_next.held_max      = max_over_clusters(s1_q.held);
   assign s2_next.safe_active   = s1_q.safe_active;
-  assign s2_next.safe_vcode_c  = s1_q.safe_vcode_c;
   assign s2_next.uncore_target = s1_q.uncore_target;
 
   always_ff @(posedge clk) begin
@@ -227,7 +243,7 @@ module lyr_arb
       s2_entries_q <= '0;
     end else begin
       s2_q         <= s2_next;
-      s2_entries_q <= s1_entries_q;
+      s2_entries_q <= s2_entries_next;
     end
   end
 
@@ -237,7 +253,6 @@ module lyr_arb
   logic   [VF_ENTRIES-1:0] covers_grant;
   logic   [VF_ENTRIES-1:0] covers;
   vcode_t                  entry_code;
-  vcode_t                  compute_target;
 
   always_comb begin
     for (int j = 0; j < VF_ENTRIES; j++) begin
@@ -257,13 +272,6 @@ module lyr_arb
     for (int j = 0; j < VF_ENTRIES; j++) begin
       entry_select[j] = covers[j] && ((covers << (VF_ENTRIES - j)) == '0);
       entry_code      = entry_code | (entry_select[j] ? s2_entries_q.guarded[j] : '0);
-    end
-  end
-
-  always_comb begin
-    compute_target = entry_code;
-    if (s2_q.safe_active && (s2_q.safe_vcode_c > entry_code)) begin
-      compute_target = s2_q.safe_vcode_c;
     end
   end
 
@@ -294,7 +302,7 @@ module lyr_arb
     end else begin
       grant_q                     <= s2_q.grant;
       grant_max_q                 <= free_grant_max;
-      rail_target_q[RAIL_COMPUTE] <= compute_target;
+      rail_target_q[RAIL_COMPUTE] <= entry_code;
       rail_target_q[RAIL_UNCORE]  <= s2_q.uncore_target;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         cut_q[c].urgent <= s2_q.urgent[c];

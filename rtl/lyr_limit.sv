@@ -32,6 +32,8 @@ module lyr_limit
   localparam int unsigned ROUND_SHIFT  = 15;
   localparam int unsigned MPROD_W      = DIFF_W + ALPHA_W;
   localparam int unsigned RPROD_W      = MPROD_W - ROUND_SHIFT;
+  localparam int unsigned SPLIT_W      = 8;
+  localparam int unsigned PART_W       = DIFF_W + ALPHA_W - SPLIT_W;
   localparam int unsigned GUARD_W      = 16;
   localparam int unsigned YL_W         = PWR_W + 1;
   localparam int unsigned IYL_W        = SAMPLE_W + 1;
@@ -154,34 +156,88 @@ module lyr_limit
   end
 
   logic                                 en_acc;
+  logic                                 en_acc_clear;
+  logic                                 en_acc_sum;
   logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_q;
   logic [     IACC_W-1:0]               iacc_q;
+  logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_next;
+  logic [     IACC_W-1:0]               iacc_next;
   logic [NUM_WINDOWS-1:0][SCOUNT_W-1:0] sample_count_q;
-  logic [NUM_WINDOWS-1:0]               acc_clear_q;
   logic [   NUM_CHAN-1:0]               due_q;
 
-  assign en_acc = (phase_q == PH_ACC);
+  assign en_acc       = (phase_q == PH_ACC);
+  assign en_acc_clear = (phase_q == PH_DIFF) && (due_q != '0);
+  assign en_acc_sum   = en_acc || en_acc_clear;
 
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_due
     assign window_due[k] = (sample_count_q[k] >= count_last[k]);
+    assign acc_next[k]   = acc_q[k] + ACC_W'(total_q);
   end : g_due
+
+  assign iacc_next = iacc_q + IACC_W'(i_snap_q);
 
   // The current filter runs on the schedule of window 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      acc_q          <= '0;
-      iacc_q         <= '0;
       sample_count_q <= '0;
-      acc_clear_q    <= '0;
       due_q          <= '0;
     end else if (en_acc) begin
       for (int k = 0; k < NUM_WINDOWS; k++) begin
-        acc_q[k]          <= (acc_clear_q[k] ? ACC_W'(0) : acc_q[k]) + ACC_W'(total_q);
         sample_count_q[k] <= window_due[k] ? SCOUNT_W'(0) : sample_count_q[k] + SCOUNT_W'(1);
       end
-      iacc_q      <= (acc_clear_q[WIN_FAST] ? IACC_W'(0) : iacc_q) + IACC_W'(i_snap_q);
-      acc_clear_q <= window_due;
-      due_q       <= {window_due[WIN_FAST], window_due};
+      due_q <= {window_due[WIN_FAST], window_due};
+    end
+  end
+
+  // A sum is cleared in the cycle after its mean is taken, which keeps the
+  // clear out of the adder path into the means
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q  <= '0;
+      iacc_q <= '0;
+    end else if (en_acc_sum) begin
+      for (int k = 0; k < NUM_WINDOWS; k++) begin
+        if (en_acc) begin
+          acc_q[k] <= acc_next[k];
+        end else if (due_q[k]) begin
+          acc_q[k] <= '0;
+        end
+      end
+      if (en_acc) begin
+        iacc_q <= iacc_next;
+      end else if (due_q[CHAN_CURRENT]) begin
+        iacc_q <= '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Means
+  // --------------------------------------------------------------------------
+  // Every channel's mean is formed beside its sum, so that the difference
+  // stage only selects one. A mean too wide for its channel saturates, which
+  // happens once after SHIFTi is lowered mid-interval.
+  logic    [NUM_WINDOWS-1:0][ACC_W-1:0] mean_wide;
+  logic    [     IACC_W-1:0]            imean_wide;
+  pwr_t    [NUM_WINDOWS-1:0]            mean_q;
+  sample_t                              imean_q;
+
+  always_comb begin
+    for (int k = 0; k < NUM_WINDOWS; k++) begin
+      mean_wide[k] = acc_next[k] >> shift[k];
+    end
+    imean_wide = iacc_next >> shift[WIN_FAST];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mean_q  <= '0;
+      imean_q <= '0;
+    end else if (en_acc) begin
+      for (int k = 0; k < NUM_WINDOWS; k++) begin
+        mean_q[k] <= (mean_wide[k][ACC_W-1:PWR_W] != '0) ? PWR_MAX : mean_wide[k][PWR_W-1:0];
+      end
+      imean_q <= (imean_wide[IACC_W-1:SAMPLE_W] != '0) ? '1 : imean_wide[SAMPLE_W-1:0];
     end
   end
 
@@ -214,70 +270,66 @@ module lyr_limit
   // --------------------------------------------------------------------------
   // Difference to the mean
   // --------------------------------------------------------------------------
-  logic              en_diff;
-  logic [ ACC_W-1:0] mean_wide;
-  pwr_t              mean_max;
-  pwr_t              mean;
-  pwr_t              value;
-  logic [  DIFF_W:0] diff_up;
-  logic [DIFF_W-1:0] diff_down;
-  logic [DIFF_W-1:0] diff_q;
-  logic              diff_neg_q;
+  logic                en_diff;
+  pwr_t                mean;
+  pwr_t                value;
+  logic   [  DIFF_W:0] diff_up;
+  logic   [DIFF_W-1:0] diff_down;
+  logic   [DIFF_W-1:0] diff_q;
+  logic                diff_neg_q;
+  alpha_t              alpha_q;
 
   assign en_diff = diff_slot && due_q[diff_chan];
 
   // Four channels fill the two-bit select, so no read passes the end
-  logic   [NUM_CHAN-1:0][   ACC_W-1:0] chan_acc;
-  logic   [NUM_CHAN-1:0][WSHIFT_W-1:0] chan_shift;
-  pwr_t   [NUM_CHAN-1:0]               chan_value;
-  pwr_t   [NUM_CHAN-1:0]               chan_mean_max;
-  alpha_t [NUM_CHAN-1:0]               chan_alpha;
+  pwr_t   [NUM_CHAN-1:0] chan_mean;
+  pwr_t   [NUM_CHAN-1:0] chan_value;
+  alpha_t [NUM_CHAN-1:0] chan_alpha;
 
-  assign chan_acc      = {ACC_W'(iacc_q), acc_q};
-  assign chan_shift    = {shift[WIN_FAST], shift};
-  assign chan_value    = {PWR_W'(i_filt_q), window_q};
-  assign chan_mean_max = {PWR_W'({SAMPLE_W{1'b1}}), {NUM_WINDOWS{PWR_MAX}}};
-  assign chan_alpha    = {cfg.limit_cfg.alpha[WIN_FAST], cfg.limit_cfg.alpha};
+  assign chan_mean  = {PWR_W'(imean_q), mean_q};
+  assign chan_value = {PWR_W'(i_filt_q), window_q};
+  assign chan_alpha = {cfg.limit_cfg.alpha[WIN_FAST], cfg.limit_cfg.alpha};
 
-  assign mean_wide     = chan_acc[diff_chan] >> chan_shift[diff_chan];
-  assign mean_max      = chan_mean_max[diff_chan];
-  assign value         = chan_value[diff_chan];
+  assign mean       = chan_mean[diff_chan];
+  assign value      = chan_value[diff_chan];
+  assign diff_up    = {1'b0, mean} - {1'b0, value};
+  assign diff_down  = value - mean;
 
-  // Saturates the first mean after SHIFTi is lowered mid-interval
-  assign mean          = (mean_wide > ACC_W'(mean_max)) ? mean_max : mean_wide[PWR_W-1:0];
-  assign diff_up       = {1'b0, mean} - {1'b0, value};
-  assign diff_down     = value - mean;
-
+  // Alpha is registered with the difference, so that no select sits in
+  // front of the multiplier
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       diff_q     <= '0;
       diff_neg_q <= 1'b0;
+      alpha_q    <= '0;
     end else if (en_diff) begin
       diff_neg_q <= diff_up[DIFF_W];
       diff_q     <= diff_up[DIFF_W] ? diff_down : diff_up[DIFF_W-1:0];
+      alpha_q    <= chan_alpha[diff_chan];
     end
   end
 
   // --------------------------------------------------------------------------
   // Product with alpha
   // --------------------------------------------------------------------------
-  logic                 en_mul;
-  alpha_t               alpha;
-  logic   [RPROD_W-1:0] product;
-  logic   [RPROD_W-1:0] product_q;
-  logic                 product_neg_q;
+  // The full product misses the cycle, so alpha is split into bytes and the
+  // partial products are added in the rounding stage. Bits of the low part
+  // below its byte cannot carry into the kept product, so they are dropped.
+  logic              en_mul;
+  logic [DIFF_W-1:0] part_low_q;
+  logic [PART_W-1:0] part_high_q;
+  logic              product_neg_q;
 
-  assign en_mul  = mul_slot && due_q[mul_chan];
-  assign alpha   = chan_alpha[mul_chan];
-  // Bits below 2^15 cannot reach the rounded result, so they are not kept
-  assign product = RPROD_W'((MPROD_W'(diff_q) * MPROD_W'(alpha)) >> ROUND_SHIFT);
+  assign en_mul = mul_slot && due_q[mul_chan];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      product_q     <= '0;
+      part_low_q    <= '0;
+      part_high_q   <= '0;
       product_neg_q <= 1'b0;
     end else if (en_mul) begin
-      product_q     <= product;
+      part_low_q    <= DIFF_W'((PART_W'(diff_q) * PART_W'(alpha_q[SPLIT_W-1:0])) >> SPLIT_W);
+      part_high_q   <= PART_W'(diff_q) * PART_W'(alpha_q[ALPHA_W-1:SPLIT_W]);
       product_neg_q <= diff_neg_q;
     end
   end
@@ -285,13 +337,18 @@ module lyr_limit
   // --------------------------------------------------------------------------
   // Round half up
   // --------------------------------------------------------------------------
-  logic en_round;
-  pwr_t rounded;
-  pwr_t step_q;
-  logic step_neg_q;
+  logic               en_round;
+  logic [ PART_W-1:0] product_sum;
+  logic [RPROD_W-1:0] product;
+  pwr_t               rounded;
+  pwr_t               step_q;
+  logic               step_neg_q;
 
-  assign en_round = round_slot && due_q[round_chan];
-  assign rounded  = PWR_W'((product_q + RPROD_W'(1)) >> 1);
+  assign en_round    = round_slot && due_q[round_chan];
+  assign product_sum = part_high_q + PART_W'(part_low_q);
+  // Bits below 2^15 cannot reach the rounded result, so they are not kept
+  assign product     = RPROD_W'(product_sum >> (ROUND_SHIFT - SPLIT_W));
+  assign rounded     = PWR_W'((product + RPROD_W'(1)) >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -26,6 +26,8 @@ module lyr_telem
   localparam int unsigned MUL_W      = 16;
   localparam int unsigned PROD_W     = 2 * MUL_W;
   localparam int unsigned VI_SHIFT   = 8;
+  localparam int unsigned SPLIT_W    = VI_SHIFT;
+  localparam int unsigned PART_W     = MUL_W + SPLIT_W;
   localparam int unsigned GAIN_SHIFT = 16;
   localparam int unsigned NUM_EV_SRC = 2 * NUM_RAILS;
   // verilog_format: on
@@ -36,13 +38,14 @@ module lyr_telem
   // verilog_format: on
 
   typedef logic [MUL_W-1:0] operand_t;
-  typedef logic [PROD_W-1:0] product_t;
   typedef logic [PROD_W-VI_SHIFT-1:0] kept_product_t;
+  typedef logic [PART_W-1:0] part_t;
 
+  // Named for the product the multiplier starts in that step
   typedef enum logic [2:0] {
     PWR_IDLE    = 3'd0,
-    PWR_GAIN_C  = 3'd1,
-    PWR_VI_U    = 3'd2,
+    PWR_VI_U    = 3'd1,
+    PWR_GAIN_C  = 3'd2,
     PWR_GAIN_U  = 3'd3,
     PWR_PRESENT = 3'd4
   } pwr_step_e;
@@ -76,6 +79,8 @@ module lyr_telem
   sample_t [NUM_RAILS-1:0]                 i_prev2;
   sample_t [NUM_RAILS-1:0]                 v_med_q;
   sample_t [NUM_RAILS-1:0]                 i_med_q;
+  sample_t [NUM_RAILS-1:0]                 v_med_next;
+  sample_t [NUM_RAILS-1:0]                 i_med_next;
   logic    [NUM_RAILS-1:0][           1:0] sample_count;
   logic    [NUM_RAILS-1:0][US_COUNT_W-1:0] us_count;
   logic    [NUM_RAILS-1:0]                 stale_q;
@@ -86,6 +91,8 @@ module lyr_telem
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
 
     assign median_en[r] = rail_valid[r] && (sample_count[r] >= SAMPLES_FRESH - 2'd1);
+    assign v_med_next[r] = median_en[r] ? median3(rail_v[r], v_prev[r], v_prev2[r]) : v_med_q[r];
+    assign i_med_next[r] = median_en[r] ? median3(rail_i[r], i_prev[r], i_prev2[r]) : i_med_q[r];
     assign stale_clear[r] = stale_q[r] && median_en[r];
     assign stale_set[r]   = !stale_q[r] && tick.us_tick && !rail_valid[r] &&
                             (us_count[r] >= stale_limit - US_COUNT_W'(1));
@@ -106,8 +113,8 @@ module lyr_telem
         v_med_q[r] <= '0;
         i_med_q[r] <= '0;
       end else if (median_en[r]) begin
-        v_med_q[r] <= median3(rail_v[r], v_prev[r], v_prev2[r]);
-        i_med_q[r] <= median3(rail_i[r], i_prev[r], i_prev2[r]);
+        v_med_q[r] <= v_med_next[r];
+        i_med_q[r] <= i_med_next[r];
       end
     end
 
@@ -150,20 +157,23 @@ module lyr_telem
   // ==========================================================================
   pwr_step_e                     pwr_step;
   logic                          pwr_start;
+  logic                          operand_en;
   logic                          mul_en;
-  operand_t                      mul_a;
-  operand_t                      mul_b;
-  kept_product_t                 product_next;
-  kept_product_t                 product_q;
-  sample_t                       uncore_v_snap;
-  sample_t                       uncore_i_snap;
+  operand_t                      operand_a;
+  operand_t                      operand_b;
+  operand_t                      mul_a_q;
+  operand_t                      mul_b_q;
+  operand_t                      part_low_q;
+  kept_product_t                 part_high_q;
+  kept_product_t                 product;
   rail_pwr_t                     compute_pwr_hold;
   rail_pwr_t     [NUM_RAILS-1:0] rail_pwr_q;
   logic                          pwr_valid_q;
 
   // A tick that finds the sequence busy is dropped
-  assign pwr_start = tick.us_tick && (pwr_step == PWR_IDLE);
-  assign mul_en    = pwr_start || (pwr_step inside {PWR_GAIN_C, PWR_VI_U, PWR_GAIN_U});
+  assign pwr_start  = tick.us_tick && (pwr_step == PWR_IDLE);
+  assign mul_en     = pwr_start || (pwr_step inside {PWR_VI_U, PWR_GAIN_C, PWR_GAIN_U});
+  assign operand_en = mul_en || median_en[RAIL_COMPUTE];
 
   // --------------------------------------------------------------------------
   // Step sequencer
@@ -173,9 +183,9 @@ module lyr_telem
       pwr_step <= PWR_IDLE;
     end else if (pwr_start || (pwr_step != PWR_IDLE)) begin
       case (pwr_step)
-        PWR_IDLE:   pwr_step <= PWR_GAIN_C;
-        PWR_GAIN_C: pwr_step <= PWR_VI_U;
-        PWR_VI_U:   pwr_step <= PWR_GAIN_U;
+        PWR_IDLE:   pwr_step <= PWR_VI_U;
+        PWR_VI_U:   pwr_step <= PWR_GAIN_C;
+        PWR_GAIN_C: pwr_step <= PWR_GAIN_U;
         PWR_GAIN_U: pwr_step <= PWR_PRESENT;
         default:    pwr_step <= PWR_IDLE;
       endcase
@@ -183,52 +193,65 @@ module lyr_telem
   end
 
   // --------------------------------------------------------------------------
+  // Multiplier operands
+  // --------------------------------------------------------------------------
+  // Operands are registered one step ahead, so that the multiplier starts
+  // from flops. Outside the sequence they track the compute medians, which
+  // lets the compute product start in the tick cycle while the uncore medians
+  // of that cycle are loaded.
+  always_comb begin
+    if (pwr_start) begin
+      operand_a = MUL_W'(v_med_q[RAIL_UNCORE]);
+      operand_b = MUL_W'(i_med_q[RAIL_UNCORE]);
+    end else begin
+      case (pwr_step)
+        PWR_VI_U: begin
+          operand_a = product[MUL_W-1:0];
+          operand_b = cfg.telem_cfg.gain[RAIL_COMPUTE];
+        end
+        PWR_GAIN_C: begin
+          operand_a = product[MUL_W-1:0];
+          operand_b = cfg.telem_cfg.gain[RAIL_UNCORE];
+        end
+        default: begin
+          operand_a = MUL_W'(v_med_next[RAIL_COMPUTE]);
+          operand_b = MUL_W'(i_med_next[RAIL_COMPUTE]);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+    end else if (operand_en) begin
+      mul_a_q <= operand_a;
+      mul_b_q <= operand_b;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Shared multiplier
   // --------------------------------------------------------------------------
-  // The compute product starts in the tick cycle from the live medians, so
-  // only the uncore medians need a snapshot.
-  always_comb begin
-    case (pwr_step)
-      PWR_GAIN_C: begin
-        mul_a = product_q[MUL_W-1:0];
-        mul_b = cfg.telem_cfg.gain[RAIL_COMPUTE];
-      end
-      PWR_VI_U: begin
-        mul_a = MUL_W'(uncore_v_snap);
-        mul_b = MUL_W'(uncore_i_snap);
-      end
-      PWR_GAIN_U: begin
-        mul_a = product_q[MUL_W-1:0];
-        mul_b = cfg.telem_cfg.gain[RAIL_UNCORE];
-      end
-      default: begin
-        mul_a = MUL_W'(v_med_q[RAIL_COMPUTE]);
-        mul_b = MUL_W'(i_med_q[RAIL_COMPUTE]);
-      end
-    endcase
-  end
-
-  // Product above bit 8, loaded before each use
-  assign product_next = kept_product_t'(product_t'(mul_a * mul_b) >> VI_SHIFT);
-
+  // A full 16x16 product misses the cycle, so operand b is split into bytes
+  // and the two partial products are added in the next step. The split sits
+  // at the lowest kept bit, which lets the low part drop its bits below it.
+  // The partial products are loaded before each use.
   always_ff @(posedge clk) begin
     if (mul_en) begin
-      product_q <= product_next;
+      part_low_q  <= MUL_W'((part_t'(mul_a_q) * part_t'(mul_b_q[SPLIT_W-1:0])) >> VI_SHIFT);
+      part_high_q <= kept_product_t'(part_t'(mul_a_q) * part_t'(mul_b_q[MUL_W-1:SPLIT_W]));
     end
   end
 
-  // Uncore snapshot, loaded at the tick before use
-  always_ff @(posedge clk) begin
-    if (pwr_start) begin
-      uncore_v_snap <= v_med_q[RAIL_UNCORE];
-      uncore_i_snap <= i_med_q[RAIL_UNCORE];
-    end
-  end
+  // Product above bit 8, one step after its operands
+  assign product = part_high_q + kept_product_t'(part_low_q);
 
   // Compute power waits here for the uncore result
   always_ff @(posedge clk) begin
-    if (pwr_step == PWR_VI_U) begin
-      compute_pwr_hold <= product_q[GAIN_SHIFT-VI_SHIFT+:RAIL_PWR_W];
+    if (pwr_step == PWR_GAIN_U) begin
+      compute_pwr_hold <= product[GAIN_SHIFT-VI_SHIFT+:RAIL_PWR_W];
     end
   end
 
@@ -240,7 +263,7 @@ module lyr_telem
       rail_pwr_q <= '0;
     end else if (pwr_step == PWR_PRESENT) begin
       rail_pwr_q[RAIL_COMPUTE] <= compute_pwr_hold;
-      rail_pwr_q[RAIL_UNCORE]  <= product_q[GAIN_SHIFT-VI_SHIFT+:RAIL_PWR_W];
+      rail_pwr_q[RAIL_UNCORE]  <= product[GAIN_SHIFT-VI_SHIFT+:RAIL_PWR_W];
     end
   end
 

@@ -25,6 +25,7 @@ module lyr_limit_sva
     input logic                 en_isnap,
     input logic                 en_total,
     input logic                 en_phase,
+    input logic                 en_acc_sum,
     input logic                 en_acc,
     input logic                 en_diff,
     input logic                 en_mul,
@@ -51,17 +52,18 @@ module lyr_limit_sva
   // The widths below add up to every flop of lyr_limit. Synthesis compares
   // its flop count with GROUP_TOTAL, so a register added to the unit must be
   // added here too.
-  localparam int unsigned NUM_GROUPS = 25;
+  localparam int unsigned NUM_GROUPS = 26;
 
   // verilog_format: off
   localparam int unsigned W_PROXY        = PWR_W + 1;
   localparam int unsigned W_ISNAP        = SAMPLE_W;
   localparam int unsigned W_TOTAL        = PWR_W;
   localparam int unsigned W_PHASE        = 4;
-  localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
-                                           + NUM_WINDOWS * 10 + NUM_WINDOWS + NUM_WINDOWS + 1;
-  localparam int unsigned W_DIFF         = PWR_W + 1;
-  localparam int unsigned W_MUL          = PWR_W + ALPHA_W - 15 + 1;
+  localparam int unsigned W_ACC_SUM      = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10);
+  localparam int unsigned W_ACC          = NUM_WINDOWS * 10 + NUM_WINDOWS + 1
+                                           + NUM_WINDOWS * PWR_W + SAMPLE_W;
+  localparam int unsigned W_DIFF         = PWR_W + 1 + ALPHA_W;
+  localparam int unsigned W_MUL          = PWR_W + (PWR_W + ALPHA_W - 8) + 1;
   localparam int unsigned W_ROUND        = PWR_W + 1;
   localparam int unsigned W_WINDOW       = PWR_W;
   localparam int unsigned W_IFILT        = SAMPLE_W;
@@ -85,6 +87,7 @@ module lyr_limit_sva
       W_ISNAP,
       W_TOTAL,
       W_PHASE,
+      W_ACC_SUM,
       W_ACC,
       W_DIFF,
       W_MUL,
@@ -139,6 +142,7 @@ module lyr_limit_sva
     en_mul,
     en_diff,
     en_acc,
+    en_acc_sum,
     en_phase,
     en_total,
     en_isnap,
@@ -286,6 +290,7 @@ bind lyr_limit lyr_limit_sva u_sva (
     .en_isnap       (en_isnap),
     .en_total       (en_total),
     .en_phase       (en_phase),
+    .en_acc_sum     (en_acc_sum),
     .en_acc         (en_acc),
     .en_diff        (en_diff),
     .en_mul         (en_mul),

@@ -9,6 +9,8 @@ module lyr_telem_sva
     input logic                      rst_n,
     input logic                      us_tick,
     input logic    [            2:0] pwr_step,
+    input logic    [           15:0] mul_a,
+    input logic    [           15:0] mul_b,
     input logic    [  NUM_RAILS-1:0] rail_valid,
     input logic    [  NUM_RAILS-1:0] oc_alert_in,
     input logic                      pwr_valid,
@@ -23,8 +25,11 @@ module lyr_telem_sva
     input logic    [            7:0] ev_code
 );
 
-  localparam logic [2:0] STEP_IDLE = 3'd0;
+  // verilog_format: off
+  localparam logic [2:0]  STEP_IDLE     = 3'd0;
+  localparam logic [2:0]  STEP_PRESENT  = 3'd4;
   localparam int unsigned TICK_TO_VALID = 5;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Power valid
@@ -41,6 +46,13 @@ module lyr_telem_sva
   a_pwr_valid_from_tick :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> $past(us_tick, TICK_TO_VALID))
   else $error("pwr_valid without a us_tick %0d cycles before", TICK_TO_VALID);
+
+  // The compute product of a tick reads the operand flops, not the medians
+  a_operands_track_medians :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_step inside {STEP_IDLE, STEP_PRESENT}) |->
+      ((mul_a == 16'(v_med[RAIL_COMPUTE])) && (mul_b == 16'(i_med[RAIL_COMPUTE]))))
+  else $error("multiplier operands differ from the compute medians outside the sequence");
 
   // --------------------------------------------------------------------------
   // Medians and staleness
@@ -113,6 +125,8 @@ bind lyr_telem lyr_telem_sva u_sva (
     .rst_n       (rst_n),
     .us_tick     (tick.us_tick),
     .pwr_step    (pwr_step),
+    .mul_a       (mul_a_q),
+    .mul_b       (mul_b_q),
     .rail_valid  (rail_valid),
     .oc_alert_in (oc_alert),
     .pwr_valid   (telem.pwr_valid),
