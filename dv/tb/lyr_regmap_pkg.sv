@@ -1,0 +1,197 @@
+// ============================================================================
+// lyr_regmap_pkg.sv : register offsets and fields for the testbench
+// ============================================================================
+
+package lyr_regmap_pkg;
+
+  typedef logic [15:0] addr_t;
+
+  // --------------------------------------------------------------------------
+  // Map limits
+  // --------------------------------------------------------------------------
+  localparam int unsigned REG_SPACE = 'h1000;
+  localparam int unsigned APB_SPACE = 'h10000;
+  localparam addr_t ACTIVE_OFFSET = 16'h0100;
+  localparam addr_t LOG_BASE = 16'h0800;
+  localparam addr_t LOG_LAST = 16'h0FFC;
+
+  // --------------------------------------------------------------------------
+  // Direct registers
+  // --------------------------------------------------------------------------
+  localparam addr_t ADDR_ID = 16'h000;
+  localparam addr_t ADDR_UNITS = 16'h004;
+  localparam addr_t ADDR_CTRL = 16'h008;
+  localparam addr_t ADDR_STATUS = 16'h00C;
+  localparam addr_t ADDR_COMMIT = 16'h010;
+  localparam addr_t ADDR_FAULT_CLEAR = 16'h014;
+  localparam addr_t ADDR_IRQ_STATUS = 16'h018;
+  localparam addr_t ADDR_IRQ_ENABLE = 16'h01C;
+  localparam addr_t ADDR_TIMESTAMP = 16'h020;
+  localparam addr_t ADDR_EPOCH_COUNT = 16'h024;
+  localparam addr_t ADDR_TABLE_ERR_INFO = 16'h028;
+  localparam addr_t ADDR_FCODE_ACK0 = 16'h040;
+  localparam addr_t ADDR_FCODE_ACK1 = 16'h044;
+  localparam addr_t ADDR_GRANT0 = 16'h048;
+  localparam addr_t ADDR_GRANT1 = 16'h04C;
+  localparam addr_t ADDR_CLK_STATUS = 16'h050;
+  localparam addr_t ADDR_RAIL_STATUS = 16'h054;
+  localparam addr_t ADDR_RAIL_PWR = 16'h058;
+  localparam addr_t ADDR_TOTAL_PWR = 16'h05C;
+  localparam addr_t ADDR_WINDOW0 = 16'h060;
+  localparam addr_t ADDR_HEADROOM = 16'h06C;
+  localparam addr_t ADDR_LAMBDA = 16'h070;
+  localparam addr_t ADDR_CEILING = 16'h074;
+  localparam addr_t ADDR_I_FILT = 16'h078;
+  localparam addr_t ADDR_RAIL_VMED = 16'h07C;
+  localparam addr_t ADDR_RAIL_IMED = 16'h080;
+  localparam addr_t ADDR_PROXY_RAIL = 16'h084;
+  localparam addr_t ADDR_PROXY_SCALE = 16'h088;
+  localparam addr_t ADDR_CLIMB_BASE0 = 16'h08C;
+  localparam addr_t ADDR_ZONE_TEMP0 = 16'h0A0;
+  localparam addr_t ADDR_DROOP_COUNT0 = 16'h0C4;
+  localparam addr_t ADDR_REG_RETRY = 16'h0D4;
+  localparam addr_t ADDR_REG_UNEXP = 16'h0D8;
+  localparam addr_t ADDR_CLK_UNEXP = 16'h0DC;
+  localparam addr_t ADDR_OVERRUN = 16'h0E0;
+  localparam addr_t ADDR_PAIR_DISCARD = 16'h0E4;
+  localparam addr_t ADDR_LOG_DROP = 16'h0E8;
+
+  // --------------------------------------------------------------------------
+  // Shadowed registers (active copy at plus ACTIVE_OFFSET)
+  // --------------------------------------------------------------------------
+  localparam addr_t ADDR_MODE = 16'h100;
+  localparam addr_t ADDR_TIMEBASE = 16'h104;
+  localparam addr_t ADDR_FMAX0 = 16'h108;
+  localparam addr_t ADDR_FMAX1 = 16'h10C;
+  localparam addr_t ADDR_FIXED0 = 16'h110;
+  localparam addr_t ADDR_FIXED1 = 16'h114;
+  localparam addr_t ADDR_RAIL_CFG = 16'h118;
+  localparam addr_t ADDR_TELEM_GAIN = 16'h11C;
+  localparam addr_t ADDR_TELEM_CFG = 16'h120;
+  localparam addr_t ADDR_LIMIT0 = 16'h124;
+  localparam addr_t ADDR_GUARD01 = 16'h130;
+  localparam addr_t ADDR_GUARD2 = 16'h134;
+  localparam addr_t ADDR_ALPHA01 = 16'h138;
+  localparam addr_t ADDR_ALPHA2 = 16'h13C;
+  localparam addr_t ADDR_WSHIFT = 16'h140;
+  localparam addr_t ADDR_ILIMIT = 16'h144;
+  localparam addr_t ADDR_LAMBDA_CFG = 16'h148;
+  localparam addr_t ADDR_LAMBDA_RANGE = 16'h14C;
+  localparam addr_t ADDR_CEIL_CFG = 16'h150;
+  localparam addr_t ADDR_REG_TMO = 16'h154;
+  localparam addr_t ADDR_REG_TMO_CODE = 16'h158;
+  localparam addr_t ADDR_REG_DRAIN = 16'h15C;
+  localparam addr_t ADDR_CLK_TMO = 16'h160;
+  localparam addr_t ADDR_QUIET = 16'h164;
+  localparam addr_t ADDR_DROOP_CFG = 16'h168;
+  localparam addr_t ADDR_DROOP_TIME = 16'h16C;
+  localparam addr_t ADDR_CLIMB_CFG0 = 16'h170;
+  localparam addr_t ADDR_CLIMB_CFG1 = 16'h174;
+  localparam addr_t ADDR_CLIMB_CFG2 = 16'h178;
+  localparam addr_t ADDR_CLIMB_DEAD = 16'h17C;
+  localparam addr_t ADDR_THERM_THRESH0 = 16'h180;
+  localparam addr_t ADDR_THERM_CFG = 16'h1A4;
+  localparam addr_t ADDR_THERM_TIME = 16'h1A8;
+  localparam addr_t ADDR_THERM_FLOOR = 16'h1AC;
+  localparam addr_t ADDR_PROXY_VMAP = 16'h1B0;
+  localparam addr_t ADDR_PROXY_CAL = 16'h1B4;
+  localparam addr_t ADDR_PROXY_SCALE_RANGE = 16'h1B8;
+  localparam addr_t ADDR_PROXY_BASE = 16'h1BC;
+  localparam addr_t ADDR_LOG_CFG = 16'h1C0;
+
+  localparam addr_t SH_FIRST = ADDR_MODE;
+  localparam addr_t SH_LAST = ADDR_LOG_CFG;
+
+  // --------------------------------------------------------------------------
+  // Tables
+  // --------------------------------------------------------------------------
+  localparam addr_t ADDR_SAFE = 16'h300;
+  localparam addr_t ADDR_VF_COMPUTE0 = 16'h400;
+  localparam addr_t ADDR_VF_UNCORE0 = 16'h480;
+  localparam addr_t ADDR_LEAK0 = 16'h500;
+  localparam addr_t ADDR_ACT_WEIGHT0 = 16'h600;
+  localparam addr_t ADDR_ZONE_MAP0 = 16'h640;
+
+  localparam int unsigned VF_WORDS = 32;
+  localparam int unsigned LEAK_WORDS = 64;
+  localparam int unsigned ACT_WEIGHT_WORDS = 16;
+  localparam int unsigned ZONE_MAP_WORDS = 16;
+
+  // --------------------------------------------------------------------------
+  // Log windows
+  // --------------------------------------------------------------------------
+  localparam addr_t ADDR_LOG_RESIDENCY = 16'h800;
+  localparam addr_t ADDR_LOG_RAIL_RES = 16'hC00;
+  localparam addr_t ADDR_LOG_ENERGY = 16'hD00;
+  localparam addr_t ADDR_LOG_FIFO_LOW = 16'hE00;
+  localparam addr_t ADDR_LOG_FIFO_HIGH = 16'hE04;
+  localparam addr_t ADDR_LOG_FIFO_COUNT = 16'hE08;
+
+  // --------------------------------------------------------------------------
+  // Fields
+  // --------------------------------------------------------------------------
+  localparam logic [31:0] ID_VALUE = 32'h4C59_0100;
+  localparam logic [31:0] UNITS_VALUE = 32'h0000_0317;
+
+  localparam int unsigned CTRL_EN = 0;
+  localparam int unsigned CTRL_SAFE_REQ = 1;
+
+  localparam int unsigned STATUS_ENABLED = 0;
+  localparam int unsigned STATUS_COMMIT_PENDING = 1;
+  localparam int unsigned STATUS_RUNNING = 2;
+  localparam int unsigned STATUS_QUIET = 3;
+  localparam int unsigned STATUS_SAFE = 4;
+  localparam int unsigned STATUS_PARTIAL_SAFE = 5;
+  localparam int unsigned STATUS_TRIP = 6;
+  localparam int unsigned STATUS_CEIL_ACTIVE = 7;
+  localparam int unsigned STATUS_REG_FAULT = 8;
+  localparam int unsigned STATUS_STALE = 10;
+  localparam int unsigned STATUS_OC = 12;
+  localparam int unsigned STATUS_OC_ACTIVE = 14;
+
+  localparam int unsigned COMMIT_PENDING = 0;
+  localparam int unsigned FAULT_CLEAR_BIT = 0;
+
+  localparam int unsigned IRQ_BIT_TABLE_ERR = 0;
+  localparam int unsigned IRQ_BIT_COMMIT_DONE = 1;
+  localparam int unsigned IRQ_BIT_REG_RETRY = 2;
+  localparam int unsigned IRQ_BIT_REG_FAULT = 3;
+  localparam int unsigned IRQ_BIT_SAFE = 4;
+  localparam int unsigned IRQ_BIT_CLK_FAULT = 5;
+  localparam int unsigned IRQ_BIT_STALE = 6;
+  localparam int unsigned IRQ_BIT_OC_COMPUTE = 7;
+  localparam int unsigned IRQ_BIT_OC_UNCORE = 8;
+  localparam int unsigned IRQ_BIT_THERM_TRIP = 9;
+  localparam int unsigned IRQ_BIT_THERM_THROT = 10;
+  localparam int unsigned IRQ_BIT_DROOP = 11;
+  localparam int unsigned IRQ_BIT_PAIR_DISCARD = 12;
+  localparam int unsigned IRQ_BIT_LOG_OVERFLOW = 13;
+  localparam int unsigned IRQ_BIT_UNEXP_ACK = 14;
+  localparam int unsigned IRQ_BIT_ACT_OVERRUN = 15;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_FFFF;
+
+  localparam int unsigned TERR_COMPUTE_ORDER = 0;
+  localparam int unsigned TERR_UNCORE_ORDER = 1;
+  localparam int unsigned TERR_SAFE_FCODE = 2;
+  localparam int unsigned TERR_SAFE_VCODE_C = 3;
+  localparam int unsigned TERR_SAFE_VCODE_U = 4;
+
+  // TIMEBASE fields
+  localparam int unsigned TIMEBASE_CPU_LSB = 0;
+  localparam int unsigned TIMEBASE_EPOCH_LSB = 16;
+
+  // SAFE fields
+  localparam int unsigned SAFE_FCODE_LSB = 0;
+  localparam int unsigned SAFE_VCODE_C_LSB = 8;
+  localparam int unsigned SAFE_VCODE_U_LSB = 16;
+
+  // Address helpers
+  function automatic addr_t active_of(input addr_t shadow);
+    return shadow + ACTIVE_OFFSET;
+  endfunction
+
+  function automatic addr_t word(input addr_t base, input int unsigned index);
+    return base + addr_t'(4 * index);
+  endfunction
+
+endpackage
