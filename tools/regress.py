@@ -4,7 +4,7 @@
 # ============================================================================
 """Run every line of a regression list on the simulator and judge the logs.
 
-List lines hold `<tb_top> <test> <seed> [xfail]`; `#` starts a comment. The
+List lines hold `<tb_top> <test> <seed> [xfail] [+RANDSTATE]`; `#` starts a comment. The
 testbench `tb` builds from dv/tb.f and `tb_X` from dv/unit/X/tb_X.f. Each
 testbench is built once (poppy sim --lint-only) and its tests then run
 together through poppy batch, which compiles once for all rows.
@@ -32,15 +32,17 @@ def parse_list(path):
         if not line:
             continue
         words = line.split()
-        if len(words) not in (3, 4) or (len(words) == 4 and words[3] != "xfail"):
-            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail]'")
+        flags = words[3:]
+        if len(words) < 3 or any(f not in ("xfail", "+RANDSTATE") for f in flags):
+            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail] [+RANDSTATE]'")
         if not words[2].isdigit():
             sys.exit(f"{path}:{number}: seed '{words[2]}' is not a number")
         entries.append({
             "top": words[0],
             "test": words[1],
             "seed": words[2],
-            "xfail": len(words) == 4,
+            "xfail": "xfail" in flags,
+            "randstate": "+RANDSTATE" in flags,
         })
     return entries
 
@@ -83,7 +85,10 @@ def run_group(top, entries, root, out, jobs, timeout):
         return
 
     lanes = work / "lanes"
-    lanes.write_text("".join(f"--seed {e['seed']} +TEST={e['test']}\n" for e in entries))
+    lanes.write_text("".join(
+        f"--seed {e['seed']} +TEST={e['test']}"
+        + (f" --two-state=random:{e['seed']} --two-state-module lyr_pmc" if e["randstate"] else "")
+        + "\n" for e in entries))
     batch_out = work / "out"
     cmd = ["poppy", "batch", "--plain", "--lanes", str(lanes.resolve()),
            "--out", str(batch_out.resolve()), "-j", str(jobs),
