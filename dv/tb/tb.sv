@@ -186,8 +186,21 @@ module tb;
     $display("METRIC %s %0g %s target %0g", name, value, unit, target);
   endtask
 
+  // Plant checkers report on their own, so their counts join the verdict here
+  function automatic int plant_error_count();
+    return u_plant.u_invariants.error_count +
+           u_plant.g_cluster[0].u_clkgen.error_count + u_plant.g_cluster[1].u_clkgen.error_count +
+           u_plant.g_cluster[2].u_clkgen.error_count + u_plant.g_cluster[3].u_clkgen.error_count +
+           u_plant.g_cluster[4].u_clkgen.error_count + u_plant.g_cluster[5].u_clkgen.error_count +
+           u_plant.g_cluster[6].u_clkgen.error_count + u_plant.g_cluster[7].u_clkgen.error_count;
+  endfunction
+
   task automatic finish_test();
     test_finished = 1'b1;
+    if (plant_error_count() != 0) begin
+      $display("ERROR: %0t plant checkers counted %0d errors", $time, plant_error_count());
+      error_count += plant_error_count();
+    end
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
