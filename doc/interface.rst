@@ -406,6 +406,9 @@ Bits     Field           Description
 14       OC_ACTIVE       Overcurrent ceiling active
 =======  ==============  ====================================================
 
+After reset STATUS reads 0x00000C10: both rails are stale and the controller
+is at the safe point (section 10.5).
+
 .. rubric:: COMMIT (0x010, W1S)
 
 Bit 0, PENDING, reset 0. Writing 1 requests a commit at the next epoch
@@ -489,7 +492,9 @@ PAIR_DISCARD      [15:0] pairs
 LOG_DROP          [15:0] events
 ================  ==========================================================
 
-Counters are 16 bits, saturate at 0xFFFF and are cleared only by reset.
+Counters are 16 bits, saturate at 0xFFFF and are cleared only by reset. The
+limiter's words (TOTAL_PWR to I_FILT) read 0 until the first µs tick after
+reset, except CEILING, whose limiter ceiling reads 255.
 
 5.3 Enable
 ----------

@@ -79,7 +79,7 @@
 #define LYR_PMC_CTRL_SAFE_REQ_MASK   0x00000002u
 
 #define LYR_PMC_STATUS_OFFSET                0x00Cu
-#define LYR_PMC_STATUS_RESET                 0x00000C00u
+#define LYR_PMC_STATUS_RESET                 0x00000C10u
 #define LYR_PMC_STATUS_WMASK                 0x00000000u
 #define LYR_PMC_STATUS_TYPE                  (LYR_PMC_TYPE_RO | LYR_PMC_TYPE_LIVE)
 #define LYR_PMC_STATUS_ENABLED_SHIFT         0u
