@@ -494,7 +494,8 @@ LOG_DROP          [15:0] events
 
 Counters are 16 bits, saturate at 0xFFFF and are cleared only by reset. The
 limiter's words (TOTAL_PWR to I_FILT) read 0 until the first µs tick after
-reset, except CEILING, whose limiter ceiling reads 255.
+reset, except CEILING, which reads 0x00FF00FF (both ceilings inactive at
+255).
 
 5.3 Enable
 ----------

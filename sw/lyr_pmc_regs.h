@@ -297,7 +297,7 @@
 #define LYR_PMC_LAMBDA_VALUE_MASK   0x0000FFFFu
 
 #define LYR_PMC_CEILING_OFFSET              0x074u
-#define LYR_PMC_CEILING_RESET               0x00000000u
+#define LYR_PMC_CEILING_RESET               0x00FF00FFu
 #define LYR_PMC_CEILING_WMASK               0x00000000u
 #define LYR_PMC_CEILING_TYPE                (LYR_PMC_TYPE_RO | LYR_PMC_TYPE_LIVE)
 #define LYR_PMC_CEILING_LIMIT_SHIFT         0u
