@@ -158,6 +158,19 @@ class power_model;
   bit          any_hot;
   bit          any_over;
 
+  // Ceiling
+  int          highest_grant;
+  int          ceiling;
+  bit          ceil_active;
+  int          rise_count;
+  int          activations;
+  int          releases;
+
+  // Overcurrent ceiling
+  bit          oc_reg         [2];
+  int          oc_hold;
+  bit          oc_active;
+
   function new();
     cfg    = new();
     staged = null;
@@ -191,6 +204,17 @@ class power_model;
       hot[n]       = 1'b0;
       over[n]      = 1'b0;
     end
+    for (int r = 0; r < 2; r++) begin
+      oc_reg[r] = 1'b0;
+    end
+    oc_hold        = 0;
+    oc_active      = 1'b0;
+    highest_grant  = NO_LIMIT;
+    ceiling        = NO_LIMIT;
+    ceil_active    = 1'b0;
+    rise_count     = 0;
+    activations    = 0;
+    releases       = 0;
     power_due      = 1'b0;
     total_pwr      = 0;
     i_acc          = 0;
@@ -213,6 +237,7 @@ class power_model;
     enabled = value;
     if (!enabled) begin
       lambda = cfg.lambda_min;
+      release_ceiling();
     end
   endfunction
 
@@ -234,9 +259,22 @@ class power_model;
 
   // Sample, tick and stale handling of one cycle. The tick snapshot takes the
   // medians registered before this cycle's edge.
-  function void clock(bit us_tick, bit epoch_tick, bit [1:0] valid, int v_code[2], int i_code[2]);
+  function void clock(bit us_tick, bit epoch_tick, bit [1:0] valid, int v_code[2], int i_code[2],
+                      bit [1:0] oc_alert);
     int stale_limit;
     stale_limit = (cfg.stale_us == 0) ? 1 : cfg.stale_us;
+
+    // Overcurrent hold counts ticks once the registered alert is low
+    if (us_tick && !oc_reg[0] && oc_hold > 0) begin
+      oc_hold--;
+    end
+    for (int r = 0; r < 2; r++) begin
+      oc_reg[r] = oc_alert[r];
+    end
+    if (oc_reg[0]) begin
+      oc_hold = cfg.oc_hold_us;
+    end
+    oc_active = oc_reg[0] || oc_hold > 0;
 
     if (us_tick) begin
       for (int r = 0; r < 2; r++) begin
@@ -342,7 +380,7 @@ class power_model;
 
     for (int w = 0; w < 3; w++) begin
       s = clamp_shift(cfg.shift[w]);
-      acc[w] += total_pwr;
+      acc[w] += longint'(total_pwr);
       count[w]++;
       if (count[w] >= (1 << s)) begin
         window[w] = ewma(window[w], int'(acc[w] >> s), cfg.alpha[w]);
@@ -352,7 +390,7 @@ class power_model;
     end
 
     s = clamp_shift(cfg.shift[0]);
-    i_acc += snap_i[0];
+    i_acc += longint'(snap_i[0]);
     i_count++;
     if (i_count >= (1 << s)) begin
       i_filt  = ewma(i_filt, int'(i_acc >> s), cfg.alpha[0]);
@@ -362,6 +400,7 @@ class power_model;
 
     update_headroom();
     evaluate_channels();
+    ceiling_step();
   endfunction
 
   function void update_lambda();
@@ -370,8 +409,8 @@ class power_model;
     error_value = longint'(window[tightest]) -
                   (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
     next = longint'(lambda) + (error_value >>> cfg.lambda_shift);
-    if (next < cfg.lambda_min) next = cfg.lambda_min;
-    if (next > cfg.lambda_max) next = cfg.lambda_max;
+    if (next < longint'(cfg.lambda_min)) next = longint'(cfg.lambda_min);
+    if (next > longint'(cfg.lambda_max)) next = longint'(cfg.lambda_max);
     lambda = int'(next);
   endfunction
 
@@ -397,12 +436,16 @@ class power_model;
         value       = i_filt;
         sample      = snap_i[0];
       end
-      if (value - limit_value > overshoot[n]) begin
+      over[n] = value > limit_value - guard_value;
+
+      if (!enabled || !over[n]) begin
+        overshoot[n] = 0;
+      end else if (value - limit_value > overshoot[n]) begin
         overshoot[n] = value - limit_value;
       end
-      margin  = (guard_value > (overshoot[n] >> 2)) ? guard_value : (overshoot[n] >> 2);
-      over[n] = value > limit_value - guard_value;
-      hot[n]  = over[n] && (sample > limit_value - margin);
+
+      margin = (guard_value > (overshoot[n] >> 2)) ? guard_value : (overshoot[n] >> 2);
+      hot[n] = over[n] && (sample > limit_value - margin);
       if (over[n]) any_over = 1'b1;
       if (hot[n]) begin
         any_hot = 1'b1;
@@ -420,9 +463,67 @@ class power_model;
     return (step > cfg.step_max) ? cfg.step_max : step;
   endfunction
 
-  function void ceiling_released();
+  function void release_ceiling();
+    if (ceil_active) begin
+      releases++;
+    end
+    ceil_active = 1'b0;
+    ceiling     = NO_LIMIT;
     for (int n = 0; n < 4; n++) begin
       overshoot[n] = 0;
     end
+  endfunction
+
+  // One microsecond of the ceiling, after the channels. A fall from an
+  // inactive ceiling starts at the highest grant without the limiter ceiling.
+  function void ceiling_step();
+    int base;
+    int next;
+    int rise_limit;
+    rise_limit = (cfg.rise_us == 0) ? 1 : cfg.rise_us;
+
+    if (!enabled) begin
+      release_ceiling();
+      rise_count = 0;
+      return;
+    end
+
+    if (any_hot) begin
+      base = ceil_active ? ceiling : highest_grant;
+      next = base - fall_step();
+      if (next < cfg.ceil_floor) begin
+        next = cfg.ceil_floor;
+      end
+      if (!ceil_active) begin
+        activations++;
+      end
+      ceiling     = next;
+      ceil_active = 1'b1;
+      rise_count  = 0;
+    end else if (any_over) begin
+      rise_count = 0;
+    end else begin
+      rise_count++;
+      if (rise_count >= rise_limit) begin
+        rise_count = 0;
+        if (ceil_active) begin
+          if (ceiling + 1 > highest_grant) begin
+            release_ceiling();
+          end else begin
+            ceiling++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Takes the controller's ceiling after a reported mismatch, so that one
+  // difference is not repeated every microsecond
+  function void follow_ceiling(int seen_ceiling, bit seen_active);
+    if (ceil_active && !seen_active) begin
+      release_ceiling();
+    end
+    ceiling     = seen_ceiling;
+    ceil_active = seen_active;
   endfunction
 endclass

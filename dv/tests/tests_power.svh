@@ -8,7 +8,7 @@
 localparam int unsigned PWR_EPOCH_US       = 20;
 localparam int unsigned PWR_FAST_TAU_US    = 50;
 localparam int unsigned PWR_COMPARE_DELAY  = 64;
-localparam int unsigned PWR_VALID_LATENCY  = 8;
+localparam int unsigned PWR_VALID_LATENCY  = 5;
 localparam int unsigned PWR_FIXED_CODE     = 230;
 localparam int unsigned PWR_SAFE_FCODE     = 64;
 localparam int unsigned PWR_SAFE_VCODE     = 60;
@@ -30,14 +30,16 @@ localparam real         PWR_RECOVERY_LIMIT = 2.0;
 // ============================================================================
 power_model  pwr_model;
 power_config pwr_cfg;
+seq_config   pwr_arb_cfg;
+arb_model    pwr_arb;
 
 bit     pwr_monitor_on;
 bit     pwr_trace;
 bit     pwr_ceiling_check_on;
 int     pwr_compare_wait;
 int     pwr_since_tick;
-int     pwr_prev_ceiling;
-bit     pwr_prev_active;
+bit     pwr_running;
+bit     pwr_prev_oc_active;
 bit     pwr_active_seen;
 int     pwr_rail_checks;
 int     pwr_limit_checks;
@@ -50,13 +52,15 @@ event   pwr_us_done;
 initial begin
   pwr_model            = new();
   pwr_cfg              = new();
+  pwr_arb_cfg          = new();
+  pwr_arb              = new(pwr_arb_cfg);
   pwr_monitor_on       = 1'b0;
   pwr_trace            = $test$plusargs("PWR_TRACE");
   pwr_ceiling_check_on = 1'b0;
   pwr_compare_wait     = 0;
   pwr_since_tick       = 0;
-  pwr_prev_ceiling     = 255;
-  pwr_prev_active      = 1'b0;
+  pwr_running          = 1'b0;
+  pwr_prev_oc_active   = 1'b0;
   pwr_active_seen      = 1'b0;
   pwr_rail_checks      = 0;
   pwr_limit_checks     = 0;
@@ -82,63 +86,64 @@ task automatic pwr_compare(input string what, input longint seen, input longint 
   end
 endtask
 
+// Highest grant without the limiter ceiling, from the arbiter model with no
+// climber or thermal unit; the start-up safe point lasts until RUNNING is read
+function automatic int pwr_highest_grant();
+  arb_result_t result;
+  int          open_requests [NUM_CLUSTERS];
+  int          open_ceilings [NUM_CLUSTERS];
+  int          held          [NUM_CLUSTERS];
+  int          highest;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    open_requests[c] = 255;
+    open_ceilings[c] = 255;
+    held[c]          = 0;
+  end
+  result  = pwr_arb.evaluate(open_requests, 255, open_ceilings,
+                             pwr_model.oc_active ? pwr_model.cfg.oc_fcode : 255,
+                             pwr_model.oc_active, 1'b0, !pwr_running, held);
+  highest = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (result.grant[c] > highest) begin
+      highest = result.grant[c];
+    end
+  end
+  return highest;
+endfunction
+
 // ----------------------------------------------------------------------------
-// Ceiling rules of the microsecond just evaluated
+// Ceiling and highest grant of the microsecond just evaluated
 // ----------------------------------------------------------------------------
+// The grant is compared only while the overcurrent state has held for a
+// whole microsecond, because an alert edge may fall on either side of the
+// sample point.
 task automatic pwr_check_ceiling();
-  int  ceiling;
-  bit  active;
-  int  expected;
-  ceiling = int'(u_dut.limit_bus.ceiling);
-  active  = u_dut.limit_bus.ceil_active;
+  int ceiling;
+  bit active;
+  int grant_max;
+  ceiling   = int'(u_dut.limit_bus.ceiling);
+  active    = u_dut.limit_bus.ceil_active;
+  grant_max = int'(u_dut.grant_bus.grant_max);
 
-  if (!pwr_model.enabled) begin
-    if (active || ceiling != 255) begin
-      pwr_mismatch($sformatf("ceiling %0d active %0b while disabled", ceiling, active));
-    end
-  end else if (pwr_model.any_hot) begin
-    if (!active) begin
-      pwr_mismatch("ceiling inactive with a hot channel");
-    end else if (pwr_prev_active) begin
-      expected = pwr_prev_ceiling - pwr_model.fall_step();
-      if (expected < pwr_model.cfg.ceil_floor) begin
-        expected = pwr_model.cfg.ceil_floor;
-      end
-      if (expected > pwr_prev_ceiling) begin
-        expected = pwr_prev_ceiling;
-      end
-      pwr_compare("falling ceiling", ceiling, expected);
-    end else if (ceiling < pwr_model.cfg.ceil_floor) begin
-      pwr_mismatch($sformatf("ceiling started at %0d, below the floor", ceiling));
-    end
-  end else if (pwr_model.any_over) begin
-    if (active != pwr_prev_active || (active && ceiling != pwr_prev_ceiling)) begin
-      pwr_mismatch($sformatf("ceiling moved from %0d/%0b to %0d/%0b while holding",
-                             pwr_prev_ceiling, pwr_prev_active, ceiling, active));
-    end
-  end else if (pwr_prev_active) begin
-    if (active && ceiling != pwr_prev_ceiling && ceiling != pwr_prev_ceiling + 1) begin
-      pwr_mismatch($sformatf("ceiling moved from %0d to %0d while rising", pwr_prev_ceiling,
-                             ceiling));
-    end
-  end else if (active) begin
-    pwr_mismatch("ceiling activated with no channel hot");
+  if (active != pwr_model.ceil_active || ceiling != pwr_model.ceiling) begin
+    pwr_mismatch($sformatf({"ceiling %0d active %0b, model %0d active %0b ",
+                            "(hot %b over %b, step %0d, highest grant %0d)"}, ceiling, active,
+                           pwr_model.ceiling, pwr_model.ceil_active,
+                           {pwr_model.hot[3], pwr_model.hot[2], pwr_model.hot[1], pwr_model.hot[0]},
+                           {pwr_model.over[3], pwr_model.over[2], pwr_model.over[1],
+                            pwr_model.over[0]}, pwr_model.fall_step(),
+                           pwr_model.highest_grant));
+    pwr_model.follow_ceiling(ceiling, active);
   end
 
-  if (active && ceiling == 255) begin
-    pwr_mismatch("active ceiling reads 255");
+  if (pwr_running && pwr_model.oc_active == pwr_prev_oc_active) begin
+    pwr_compare("highest grant without the limiter ceiling", grant_max, pwr_highest_grant());
   end
-  if (!active && ceiling != 255) begin
-    pwr_mismatch($sformatf("inactive ceiling reads %0d", ceiling));
-  end
-  if (pwr_prev_active && !active) begin
-    pwr_model.ceiling_released();
-  end
+  pwr_prev_oc_active = pwr_model.oc_active;
+
   if (active) begin
     pwr_active_seen = 1'b1;
   end
-  pwr_prev_ceiling = ceiling;
-  pwr_prev_active  = active;
   pwr_ceiling_checks++;
 endtask
 
@@ -170,6 +175,9 @@ endtask
 // ----------------------------------------------------------------------------
 // Cycle monitor on the sample pins
 // ----------------------------------------------------------------------------
+// Power valid has a fixed place after the tick. Every other output is
+// compared once per microsecond, PWR_COMPARE_DELAY cycles after the valid,
+// when the limiter pipeline has settled.
 always @(posedge clk) begin
   int  v_code [2];
   int  i_code [2];
@@ -181,17 +189,31 @@ always @(posedge clk) begin
     pwr_model.reset();
     pwr_compare_wait = 0;
     pwr_since_tick   = 0;
-    pwr_prev_ceiling = 255;
-    pwr_prev_active  = 1'b0;
   end else begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       v_code[r] = int'(rail_v[r]);
       i_code[r] = int'(rail_i[r]);
     end
-    us_tick       = (u_dut.tick_bus.us_tick === 1'b1);
-    epoch_tick    = (u_dut.tick_bus.epoch_tick === 1'b1);
+    us_tick    = (u_dut.tick_bus.us_tick === 1'b1);
+    epoch_tick = (u_dut.tick_bus.epoch_tick === 1'b1);
+    if (pwr_monitor_on && us_tick && pwr_model.power_due) begin
+      pwr_mismatch("no power valid between two microsecond ticks");
+    end
+    // Registered alert and overcurrent ceiling, one cycle behind the pins
+    if (pwr_monitor_on) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (u_dut.telem_bus.oc_alert[r] !== pwr_model.oc_reg[r]) begin
+          pwr_mismatch($sformatf("rail %0d registered alert %b, model %0b", r,
+                                 u_dut.telem_bus.oc_alert[r], pwr_model.oc_reg[r]));
+        end
+      end
+      if (u_dut.telem_bus.oc_active !== pwr_model.oc_active) begin
+        pwr_mismatch($sformatf("overcurrent ceiling active %b, model %0b",
+                               u_dut.telem_bus.oc_active, pwr_model.oc_active));
+      end
+    end
     commit_before = pwr_model.commit_waiting;
-    pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code);
+    pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (commit_before && !pwr_model.commit_waiting) begin
       pwr_commit_cycle = cycle_count;
     end
@@ -199,11 +221,17 @@ always @(posedge clk) begin
     pwr_since_tick = us_tick ? 0 : pwr_since_tick + 1;
 
     if (u_dut.telem_bus.pwr_valid === 1'b1) begin
+      if (pwr_monitor_on) begin
+        if (!pwr_model.power_due) begin
+          pwr_mismatch("power valid with no microsecond tick before it");
+        end else if (pwr_since_tick != PWR_VALID_LATENCY) begin
+          pwr_mismatch($sformatf("power valid %0d cycles after the tick, expected %0d",
+                                 pwr_since_tick, PWR_VALID_LATENCY));
+        end
+      end
+      pwr_model.highest_grant = pwr_highest_grant();
       pwr_model.power_valid();
       if (pwr_monitor_on) begin
-        if (pwr_since_tick > PWR_VALID_LATENCY) begin
-          pwr_mismatch($sformatf("power valid %0d cycles after the tick", pwr_since_tick));
-        end
         for (int r = 0; r < NUM_RAILS; r++) begin
           pwr_compare($sformatf("rail %0d power", r), u_dut.telem_bus.rail_pwr[r],
                       pwr_model.rail_pwr[r]);
@@ -221,11 +249,13 @@ always @(posedge clk) begin
           end
         end
         if (pwr_trace) begin
-          $display("PWR %0d x %0d y %0d %0d %0d limit %0d ceiling %0d/%0b hot %0b over %0b i %0d",
+          $display("PWR %0d x %0d y %0d %0d %0d limit %0d ceiling %0d/%0b model %0d/%0b hot %b over %b i %0d",
                    cycle_count / CYCLES_PER_US, pwr_model.total_pwr, pwr_model.window[0],
                    pwr_model.window[1], pwr_model.window[2], pwr_model.cfg.limit[0],
-                   u_dut.limit_bus.ceiling, u_dut.limit_bus.ceil_active, pwr_model.any_hot,
-                   pwr_model.any_over, pwr_model.snap_i[0]);
+                   u_dut.limit_bus.ceiling, u_dut.limit_bus.ceil_active, pwr_model.ceiling,
+                   pwr_model.ceil_active, {pwr_model.hot[3], pwr_model.hot[2], pwr_model.hot[1],
+                   pwr_model.hot[0]}, {pwr_model.over[3], pwr_model.over[2], pwr_model.over[1],
+                   pwr_model.over[0]}, pwr_model.snap_i[0]);
         end
         ->pwr_us_done;
       end
@@ -320,7 +350,28 @@ task automatic pwr_enable();
   if (!status[STATUS_RUNNING]) begin
     error($sformatf("not running 400 us after enable, STATUS 0x%08h", status));
   end
+  pwr_running = status[STATUS_RUNNING];
 endtask
+
+// Arbiter configuration as programmed by pwr_setup
+function automatic void pwr_arb_config(input vf_table_t table_value, input int fixed_code);
+  pwr_arb_cfg = new();
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    pwr_arb_cfg.set_entry(RAIL_COMPUTE, i, int'(table_value[i].vcode), int'(table_value[i].fcode));
+    pwr_arb_cfg.set_entry(RAIL_UNCORE, i, int'(table_value[i].vcode), int'(table_value[i].fcode));
+  end
+  pwr_arb_cfg.ll_guard[RAIL_COMPUTE] = PWR_LL_GUARD_C;
+  pwr_arb_cfg.ll_guard[RAIL_UNCORE]  = PWR_LL_GUARD_U;
+  pwr_arb_cfg.uncore_sel             = PWR_UNCORE_SEL;
+  pwr_arb_cfg.safe_fcode             = PWR_SAFE_FCODE;
+  pwr_arb_cfg.safe_vcode[0]          = PWR_SAFE_VCODE;
+  pwr_arb_cfg.safe_vcode[1]          = PWR_SAFE_VCODE;
+  pwr_arb_cfg.mode                   = MODE_FIXED;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    pwr_arb_cfg.fixed[c] = fixed_code;
+  end
+  pwr_arb = new(pwr_arb_cfg);
+endfunction
 
 // Fixed mode at a point above what the cap allows, so the ceiling does the work
 task automatic pwr_setup(input string scenario, input int fixed_code = PWR_FIXED_CODE);
@@ -329,6 +380,7 @@ task automatic pwr_setup(input string scenario, input int fixed_code = PWR_FIXED
   pwr_align_samples();
 
   program_vf_tables(default_vf_table(), default_vf_table());
+  pwr_arb_config(default_vf_table(), fixed_code);
   set_safe(FCODE_W'(PWR_SAFE_FCODE), VCODE_W'(PWR_SAFE_VCODE), VCODE_W'(PWR_SAFE_VCODE));
 
   apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(MODE_FIXED));
@@ -421,17 +473,46 @@ task automatic pwr_check_excess(input real excess_pct, input string what);
   end
 endtask
 
+// Plant checkers report on their own; their counts are added to the test's
+int pwr_clock_errors[NUM_CLUSTERS];
+
+for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pwr_clock
+  always @(posedge clk) begin
+    pwr_clock_errors[c] <= u_plant.g_cluster[c].u_clkgen.error_count;
+  end
+end
+
+task automatic pwr_plant_errors();
+  int clock_errors;
+  int invariant_errors;
+  @(posedge clk);
+  clock_errors = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    clock_errors += pwr_clock_errors[c];
+  end
+  invariant_errors = u_plant.u_invariants.error_count;
+  if (u_plant.u_invariants.total_violations() > invariant_errors) begin
+    invariant_errors = u_plant.u_invariants.total_violations();
+  end
+  if (invariant_errors != 0) begin
+    error($sformatf("%0d plant invariant violations", invariant_errors));
+  end
+  if (clock_errors != 0) begin
+    error($sformatf("%0d clock generator errors", clock_errors));
+  end
+endtask
+
 // A test claims nothing unless the monitor compared enough microseconds
 task automatic pwr_finish_checks(input int min_us);
   if (pwr_rail_checks < min_us || pwr_limit_checks < min_us) begin
     error($sformatf("only %0d rail and %0d limiter comparisons made", pwr_rail_checks,
                     pwr_limit_checks));
   end
-  if (u_plant.u_invariants.total_violations() != 0) begin
-    error($sformatf("%0d plant invariant violations", u_plant.u_invariants.total_violations()));
-  end
+  pwr_plant_errors();
   note($sformatf("power checks: %0d rail, %0d limiter, %0d ceiling, %0d mismatches",
                  pwr_rail_checks, pwr_limit_checks, pwr_ceiling_checks, pwr_mismatches));
+  note($sformatf("model ceiling: %0d activations, %0d releases", pwr_model.activations,
+                 pwr_model.releases));
 endtask
 
 task automatic pwr_read_status(output logic [31:0] status);
@@ -868,6 +949,79 @@ task automatic test_power_random(input int seed);
   pwr_finish_checks(1000);
 endtask
 
+// Fixed point above the table top, so that the highest grant is the clipped
+// one. The ceiling starts from it, rises back to it after the cap is lifted,
+// releases, starts again and is released by a disable.
+task automatic pwr_expect_ceiling(input bit active, input string when);
+  logic [31:0] status;
+  logic [31:0] ceiling;
+  pwr_read_status(status);
+  apb_read_ok(ADDR_CEILING, ceiling);
+  if (status[STATUS_CEIL_ACTIVE] != active || ceiling[8] != active) begin
+    error($sformatf("%s: STATUS 0x%08h CEILING 0x%08h, expected the ceiling %s", when, status,
+                    ceiling, active ? "active" : "released"));
+  end
+  if (!active && ceiling[7:0] != 8'hFF) begin
+    error($sformatf("%s: released ceiling reads %0d", when, ceiling[7:0]));
+  end
+endtask
+
+task automatic test_ceiling_start_release();
+  power_config lifted;
+  int          top;
+  int          activations;
+  int          releases;
+  int          waited;
+
+  pwr_setup("dv/tests/cases/pwr_ceiling.scn", 255);
+  top = pwr_arb_cfg.table_top();
+  pwr_wait_us(1);
+  if (pwr_model.highest_grant != top) begin
+    error($sformatf("highest grant %0d, expected the table top %0d", pwr_model.highest_grant, top));
+  end
+
+  // Start from the highest grant
+  pwr_wait_us(300);
+  if (pwr_model.activations == 0) begin
+    error("ceiling never started under the cap");
+  end
+  pwr_expect_ceiling(1'b1, "under the cap");
+
+  // Lift the cap and wait for the release
+  releases       = pwr_model.releases;
+  lifted         = pwr_cfg.copy();
+  lifted.limit[0] = 'h3FFFF;
+  lifted.guard[0] = 0;
+  pwr_commit(lifted);
+  waited = 0;
+  while (pwr_model.releases == releases && waited < 1500) begin
+    @(pwr_us_done);
+    waited++;
+  end
+  if (pwr_model.releases == releases) begin
+    error("ceiling not released 1500 us after the cap was lifted");
+  end
+  pwr_wait_us(4);
+  pwr_expect_ceiling(1'b0, "after the lifted cap");
+
+  // Start again, then disable
+  activations = pwr_model.activations;
+  pwr_commit(pwr_cfg);
+  pwr_wait_us(300);
+  if (pwr_model.activations == activations) begin
+    error("ceiling did not start again under the restored cap");
+  end
+  pwr_expect_ceiling(1'b1, "under the restored cap");
+
+  apb_write_ok(ADDR_CTRL, 32'h0);
+  pwr_model.set_enabled(1'b0);
+  pwr_running = 1'b0;
+  pwr_wait_us(3);
+  pwr_expect_ceiling(1'b0, "after the disable");
+  pwr_wait_us(20);
+  pwr_finish_checks(700);
+endtask
+
 // ============================================================================
 // Dispatch
 // ============================================================================
@@ -885,6 +1039,7 @@ task automatic run_power_test(input string name, output bit found);
     "mid_slow_limits_fixed":         test_mid_slow_limits_fixed();
     "unequal_rail_gains_full_scale": test_unequal_rail_gains_full_scale();
     "limiter_enable_fraction":       test_limiter_enable_fraction();
+    "ceiling_start_release":         test_ceiling_start_release();
     default: begin
       if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
         seed = name.substr(13, name.len() - 1).atoi();
