@@ -61,6 +61,7 @@ end
 // ============================================================================
 always @(posedge clk) begin
   if (seq_monitor_on && rst_n) begin
+    seq_ref.on_clock_cycle(cycle_count, freq_req, freq_ack);
     for (int r = 0; r < NUM_RAILS; r++) begin
       seq_ref.on_abandon_check(r, cycle_count);
       if (reg_ack[r] === 1'b1) seq_ref.on_reg_ack(r, cycle_count);
@@ -131,11 +132,59 @@ task automatic seq_prepare(input int guard_c = SEQ_GUARD_C, input int slew = SEQ
   u_plant.u_invariants.drain_cycles = seq_cfg.drain_cycles();
 endtask
 
+// STATUS bits ENABLED, RUNNING, QUIET and SAFE against the expected values
+task automatic seq_expect_state(input string where, input bit enabled, input bit running,
+                                input bit quiet, input bit safe);
+  logic [31:0] status;
+  apb_read_ok(ADDR_STATUS, status);
+  if (status[STATUS_ENABLED] !== enabled || status[STATUS_RUNNING] !== running ||
+      status[STATUS_QUIET] !== quiet || status[STATUS_SAFE] !== safe) begin
+    error($sformatf(
+          "%s: STATUS ENABLED %0b RUNNING %0b QUIET %0b SAFE %0b, expected %0b %0b %0b %0b",
+          where,
+          status[STATUS_ENABLED],
+          status[STATUS_RUNNING],
+          status[STATUS_QUIET],
+          status[STATUS_SAFE],
+          enabled,
+          running,
+          quiet,
+          safe
+          ));
+  end
+endtask
+
+// IRQ_STATUS.SAFE is set on no start-up and no disable
+task automatic seq_expect_no_safe_irq(input string where);
+  logic [31:0] irq_status;
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_BIT_SAFE]) error($sformatf("%s: IRQ_STATUS.SAFE set", where));
+endtask
+
 task automatic seq_enable();
+  logic [31:0] ctrl;
   seq_ref.start_up();
   seq_monitor_on = 1'b1;
+  apb_read_ok(ADDR_CTRL, ctrl);
+  seq_expect_state("disabled", 1'b0, 1'b0, 1'b0, 1'b1);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_SAFE);
+  apb_write_ok(ADDR_CTRL, ctrl | (32'h1 << CTRL_EN));
+  wait_cycles(8);
+  seq_expect_state("quiet period", 1'b1, 1'b0, 1'b1, 1'b1);
   enable_and_wait_running();
+  seq_expect_state("running", 1'b1, 1'b1, 1'b0, ctrl[CTRL_SAFE_REQ]);
+  seq_expect_no_safe_irq("start-up");
   u_plant.u_invariants.arm();
+endtask
+
+task automatic seq_disable();
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_SAFE);
+  seq_ctrl(1'b0, 1'b0);
+  wait_cycles(8);
+  seq_expect_state("disable", 1'b0, 1'b0, 1'b0, 1'b1);
+  seq_wait_settled();
+  seq_expect_state("disabled", 1'b0, 1'b0, 1'b0, 1'b1);
+  seq_expect_no_safe_irq("disable");
 endtask
 
 // No request or command open, and nothing new for a while
@@ -223,6 +272,7 @@ endtask
 
 task automatic seq_fault_clear();
   apb_write_ok(ADDR_FAULT_CLEAR, 32'h1 << FAULT_CLEAR_BIT);
+  seq_ref.on_fault_clear(cycle_count);
 endtask
 
 function automatic longint seq_raise_timeout(input int from_code, input int to_code);
@@ -270,9 +320,7 @@ task automatic test_enable_disable_under_traffic();
     commit_and_wait();
     wait_cycles(300 + 500 * round);
 
-    seq_ctrl(1'b0, 1'b0);
-    seq_wait_settled();
-    seq_expect_status(STATUS_RUNNING, 1'b0, "RUNNING");
+    seq_disable();
     seq_check_settled($sformatf("disabled %0d", round), 1'b1);
 
     seq_enable();
@@ -400,6 +448,7 @@ task automatic seq_reset_and_reenable();
   vf_table_t   entries;
   reset_dut(RESET_CYCLES);
   seq_monitor_on = 1'b0;
+  seq_ref.reset();
   u_plant.u_invariants.forget_outstanding();
   seq_ctrl(1'b1, 1'b0);
   apb_read_ok(ADDR_STATUS, status);
@@ -449,8 +498,11 @@ endtask
 // ============================================================================
 // Clock timeouts (design review R11)
 // ============================================================================
+// Cluster 2 acknowledges long after its relock timeout. The late ack completes
+// the request, and the fault holds through a grant change until FAULT_CLEAR.
 task automatic test_clk_timeout_running();
   bit faults [NUM_CLUSTERS];
+  int requests_before;
   set_max_cycles(8_000_000);
   seq_prepare();
   seq_enable();
@@ -458,18 +510,65 @@ task automatic test_clk_timeout_running();
 
   seq_ack_late[2] = int'(seq_cfg.relock_cycles()) + 30_000;
   seq_fixed_all(170);
-  wait_cycles(seq_cfg.relock_cycles() + 20_000);
+  while (freq_req[2] !== 1'b1) @(posedge clk);
+  wait_cycles(seq_cfg.relock_cycles() + 2000);
   seq_clock_faults(faults);
   if (!faults[2]) error("no clock fault on cluster 2 after its timeout");
   seq_expect_irq(IRQ_BIT_CLK_FAULT, "CLK_FAULT");
+
+  while (freq_req[2] !== 1'b0 || freq_ack[2] !== 1'b0) @(posedge clk);
+  wait_cycles(1000);
+  seq_clock_faults(faults);
+  if (!faults[2]) error("clock fault of cluster 2 cleared by its late ack");
+  if (seq_ref.freq_acked[2] != 170) error("late ack of cluster 2 not taken");
+  seq_expect_status(STATUS_PARTIAL_SAFE, 1'b0, "PARTIAL_SAFE");
+
+  seq_ack_late[2] = 0;
+  requests_before = seq_ref.count(SEQ_CLK_REQ, 2);
+  seq_fixed_all(120);
+  seq_wait_settled(SEQ_SETTLE_LIMIT, 8'h04);
+  if (seq_ref.count(SEQ_CLK_REQ, 2) != requests_before) error("faulted cluster 2 got a request");
+  seq_check_settled("cluster 2 faulted");
+  seq_clock_faults(faults);
+  if (!faults[2]) error("clock fault of cluster 2 cleared without FAULT_CLEAR");
+
+  seq_fault_clear();
+  seq_wait_settled();
+  seq_clock_faults(faults);
+  if (faults[2]) error("FAULT_CLEAR left the clock fault of cluster 2");
+  seq_check_settled("after the fault clear");
+endtask
+
+// FAULT_CLEAR written while the late request is still open is remembered and
+// takes effect once the handshake is idle
+task automatic test_clk_fault_clear_remembered();
+  bit faults [NUM_CLUSTERS];
+  set_max_cycles(8_000_000);
+  seq_prepare();
+  seq_enable();
   seq_wait_settled();
 
-  // The late ack completes the request; the fault holds until cleared
-  seq_ack_late[2] = 0;
+  seq_ack_late[6] = int'(seq_cfg.relock_cycles()) + 30_000;
+  seq_fixed_all(150);
+  while (freq_req[6] !== 1'b1) @(posedge clk);
+  wait_cycles(seq_cfg.relock_cycles() + 2000);
+  seq_clock_faults(faults);
+  if (!faults[6]) error("no clock fault on cluster 6 after its timeout");
+
   seq_fault_clear();
-  seq_fixed_all(120);
+  wait_cycles(200);
+  seq_clock_faults(faults);
+  if (!faults[6]) error("clock fault of cluster 6 cleared with its request open");
+
+  seq_ack_late[6] = 0;
+  while (freq_req[6] !== 1'b0 || freq_ack[6] !== 1'b0) @(posedge clk);
+  wait_cycles(100);
+  seq_clock_faults(faults);
+  if (faults[6]) error("remembered FAULT_CLEAR not applied to cluster 6");
+
+  seq_fixed_all(110);
   seq_wait_settled();
-  seq_check_settled("after the fault clear");
+  seq_check_settled("after the remembered FAULT_CLEAR");
 endtask
 
 task automatic test_clk_timeout_during_safe_entry();
@@ -663,6 +762,7 @@ task automatic run_seq_test(input string name, output bit found);
     "reset_mid_relock_enable_next_cycle": test_reset_mid_relock_enable_next_cycle();
     "reset_mid_regcmd_enable_next_cycle": test_reset_mid_regcmd_enable_next_cycle();
     "clk_timeout_running":                test_clk_timeout_running();
+    "clk_fault_clear_remembered":         test_clk_fault_clear_remembered();
     "clk_timeout_during_safe_entry":      test_clk_timeout_during_safe_entry();
     "hop_inexact_vco":                    test_hop_inexact_vco();
     "small_urgent_cut_bridge":            test_small_urgent_cut_bridge();

@@ -183,6 +183,7 @@ module tb_dvfs;
   int          oc_ceiling;
   bit          oc_active;
   bit          trip;
+  int          forced_target;
 
   arb_result_t grant_now;
   arb_result_t grant_pipe [           3];
@@ -215,6 +216,7 @@ module tb_dvfs;
     u_invariants.drain_cycles     = cfg.drain_cycles();
   endfunction
 
+  // Grants follow the model's own safe state, never the design's
   function automatic void evaluate_grants();
     int held[NUM_CLUSTERS];
     int limit_free[NUM_CLUSTERS];
@@ -229,9 +231,10 @@ module tb_dvfs;
         oc_active ? oc_ceiling : 255,
         oc_active,
         trip,
-        dvfs_bus.safe_active === 1'b1,
+        seq.safe_now,
         held
     );
+    if (forced_target >= 0) grant_now.target[RAIL_COMPUTE] = forced_target;
   endfunction
 
   // Three-stage delay, as the arbiter has
@@ -247,42 +250,93 @@ module tb_dvfs;
     end
     grant_bus.rail_target[RAIL_COMPUTE] <= vcode_t'(grant_pipe[2].target[RAIL_COMPUTE]);
     grant_bus.rail_target[RAIL_UNCORE] <= vcode_t'(grant_pipe[2].target[RAIL_UNCORE]);
-    grant_bus.grant_max <= '0;
+    grant_bus.grant_max <= fcode_t'(grant_pipe[2].grant_max);
     therm_bus.trip <= trip;
   end
 
   // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
-  logic [NUM_CLUSTERS-1:0] req_seen;
-  logic                    quiet_seen;
-  bit                      model_live;
+  localparam int GRANT_HISTORY = 6;
+
+  logic   [NUM_CLUSTERS-1:0] req_seen;
+  fcode_t [NUM_CLUSTERS-1:0] grant_seen  [GRANT_HISTORY];
+  cut_t   [NUM_CLUSTERS-1:0] cut_seen    [GRANT_HISTORY];
+  int                        fault_mismatch[NUM_CLUSTERS];
+
+  // A request must be the one its grant asks for, for a grant of the last
+  // few cycles, because an increase also waits for the table lookup
+  task automatic check_request(input int c, input int code);
+    int    grant_value;
+    int    expected;
+    bit    urgent;
+    bit    hop_ok;
+    bit    matched = 1'b0;
+    bit    hop = 1'b0;
+    string seen = "";
+    for (int i = 0; i < GRANT_HISTORY && !matched; i++) begin
+      grant_value = int'(grant_seen[i][c]);
+      urgent      = cut_seen[i][c].urgent;
+      hop_ok      = cut_seen[i][c].hop_ok;
+      // The sequencer may apply the safe code ahead of the arbiter
+      if (seq.phase != CTRL_RUN || seq.safe_now) grant_value = cfg.safe_fcode;
+      expected = seq.expected_request(c, grant_value, urgent, hop_ok);
+      if (expected == code) begin
+        matched = 1'b1;
+        hop = (grant_value < seq.freq_acked[c]) && seq.will_hop(c, grant_value, urgent, hop_ok);
+      end else if (seq.after_hop_loose[c] && grant_value == code) begin
+        matched = 1'b1;
+      end
+      seen = {seen, $sformatf(" %0d", grant_value)};
+    end
+    if (!matched) begin
+      error($sformatf("cluster %0d requested %0d from %0d (VCO %0d%s), grants seen%s", c, code,
+                      seq.freq_acked[c], seq.vco[c], seq.vco_known[c] ? "" : " unknown", seen));
+    end
+    seq.on_freq_req(c, code, cycle);
+    seq.hop_chosen[c]  = hop;
+    seq.hop_grant[c]   = hop ? grant_value : 0;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_seen   <= '0;
-      quiet_seen <= 1'b0;
-      model_live <= 1'b0;
+      req_seen <= '0;
+      foreach (fault_mismatch[c]) fault_mismatch[c] = 0;
     end else begin
-      quiet_seen <= dvfs_bus.quiet;
-      if (quiet_seen && !dvfs_bus.quiet) begin
-        seq.start_up();
-        model_live <= 1'b1;
+      seq.on_controller_cycle(cycle, cfg_bus.enable, cfg_bus.safe_req, grant_now.target,
+                              dvfs_bus.quiet, dvfs_bus.safe_active, dvfs_bus.running,
+                              dvfs_bus.partial_safe, dvfs_bus.clk_fault != '0);
+      if (cfg_bus.fault_clear === 1'b1) seq.on_fault_clear(cycle);
+      seq.on_clock_cycle(cycle, freq_req, freq_ack);
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        seq.on_abandon_check(r, cycle);
+        if (reg_ack[r]) seq.on_reg_ack(r, cycle);
+        if (reg_cmd_valid[r]) seq.on_reg_cmd(r, int'(reg_vcode[r]), cycle);
       end
-      if (model_live) begin
-        for (int r = 0; r < NUM_RAILS; r++) begin
-          seq.on_abandon_check(r, cycle);
-          if (reg_ack[r]) seq.on_reg_ack(r, cycle);
-          if (reg_cmd_valid[r]) seq.on_reg_cmd(r, int'(reg_vcode[r]), cycle);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        int expected_fault;
+        if (freq_req[c] && freq_ack[c]) seq.on_freq_ack(c, cycle);
+        if (freq_req[c] && !req_seen[c]) check_request(c, int'(freq_code[c]));
+        expected_fault = seq.fault_expected(c, cycle);
+        if (expected_fault >= 0 && dvfs_bus.clk_fault[c] !== expected_fault[0]) begin
+          fault_mismatch[c]++;
+        end else begin
+          fault_mismatch[c] = 0;
         end
-        for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          if (freq_req[c] && freq_ack[c]) seq.on_freq_ack(c, cycle);
-          if (freq_req[c] && !req_seen[c]) seq.on_freq_req(c, int'(freq_code[c]), cycle);
+        if (fault_mismatch[c] == seq.timing_slack + 1) begin
+          error($sformatf("clock fault of cluster %0d is %0b, expected %0b", c,
+                          dvfs_bus.clk_fault[c], expected_fault[0]));
         end
       end
       req_seen <= freq_req;
       while (seq.errors.size() > 0) error(seq.errors.pop_front());
     end
+    for (int i = GRANT_HISTORY - 1; i > 0; i--) begin
+      grant_seen[i] = grant_seen[i-1];
+      cut_seen[i]   = cut_seen[i-1];
+    end
+    grant_seen[0] = grant_bus.grant;
+    cut_seen[0]   = grant_bus.cut;
   end
 
   // --------------------------------------------------------------------------
@@ -335,8 +389,15 @@ module tb_dvfs;
   task automatic reset_dut(input int cycles);
     rst_n <= 1'b0;
     wait_cycles(cycles);
+    seq.reset();
     rst_n <= 1'b1;
     @(posedge clk);
+  endtask
+
+  task automatic pulse_fault_clear();
+    cfg_bus.fault_clear <= 1'b1;
+    @(posedge clk);
+    cfg_bus.fault_clear <= 1'b0;
   endtask
 
   task automatic enable_and_wait_running(input int limit_cycles);
@@ -418,6 +479,7 @@ module tb_dvfs;
     oc_ceiling  = 255;
     oc_active   = 1'b0;
     trip        = 1'b0;
+    forced_target = -1;
     cfg         = new();
     arb         = new(cfg);
     seq         = new(cfg);

@@ -85,9 +85,7 @@ task automatic test_retries_exhausted();
   // Recovery once the regulator answers again and the fault is cleared
   u_reg_compute.no_ack = 1'b0;
   wait_cycles(int'(cfg.drain_cycles()) + 1000);
-  cfg_bus.fault_clear <= 1'b1;
-  @(posedge clk);
-  cfg_bus.fault_clear <= 1'b0;
+  pulse_fault_clear();
   wait_settled(SETTLE_LIMIT);
   check_settled("after fault clear");
 endtask
@@ -143,6 +141,176 @@ task automatic test_urgent_cut();
   check_settled("deep cut");
 endtask
 
+// The target asks for a lower compute code than a held cluster allows. No
+// lowering may go out, and no increase may start, until that cluster is down.
+task automatic test_lower_waits_held();
+  int     low_code;
+  int     issues_before;
+  longint ack_cycle;
+  longint lower_cycle;
+  set_fixed_all(200);
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("at 200");
+
+  low_code      = cfg.compute_code_for(60);
+  issues_before = seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE);
+  forced_target = low_code;
+  wait_cycles(20_000);
+  if (seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) != issues_before) begin
+    error("compute rail commanded below the held clusters");
+  end
+
+  // Every cluster but 7 comes down at once, cluster 7 relocks slowly
+  clock_lock[7] = 30_000;
+  set_fixed_all(60);
+  wait_cycles(4000);
+  if (seq.acked[RAIL_COMPUTE] <= low_code || seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) != issues_before)
+  begin
+    error("compute rail lowered while cluster 7 relocks");
+  end
+  if (!seq.requesting[7]) error("cluster 7 is not relocking");
+
+  // An increase allowed by the present rail must still wait
+  cfg.fixed[0] = 100;
+  push_config();
+  while (!(freq_req[7] && freq_ack[7])) begin
+    @(posedge clk);
+    if (freq_req[0]) begin
+      error("cluster 0 increased while a compute lowering waits");
+      break;
+    end
+  end
+  ack_cycle = cycle;
+  while (seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before && cycle < ack_cycle + 2000) begin
+    @(posedge clk);
+  end
+  lower_cycle = seq.issue_cycle[RAIL_COMPUTE];
+  if (seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before) begin
+    error("no compute lowering after cluster 7 came down");
+  end else if (seq.in_flight_code[RAIL_COMPUTE] != low_code) begin
+    error($sformatf("compute rail commanded to %0d, target %0d", seq.in_flight_code[RAIL_COMPUTE],
+                    low_code));
+  end else if (lower_cycle > ack_cycle + 32) begin
+    error($sformatf("compute lowering %0d cycles after the last cluster came down",
+                    lower_cycle - ack_cycle));
+  end
+
+  clock_lock[7] = 800;
+  forced_target = -1;
+  wait_settled(SETTLE_LIMIT);
+  check_settled("after the forced target");
+endtask
+
+// A hop by 3 that cannot reach the grant is followed by a relock, not a hop
+task automatic test_hop_then_relock();
+  int    hops_before;
+  int    hop_code;
+  int    first_event;
+  string requests = "";
+  cfg.safe_fcode = 20;
+  set_fixed_all(240);
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("at 240");
+  if (!seq.vco_known[0] || (seq.vco[0] + 7) / 8 <= 20) error("cluster 0 VCO too low for the case");
+
+  // The top entry clips the grant, so the VCO is taken from the model
+  hop_code    = seq.vco[0] >> 3;
+  hops_before = clock_hops[0];
+  first_event = seq.history.size();
+  oc_ceiling  = 20;
+  oc_active   = 1'b1;
+  wait_settled(SETTLE_LIMIT);
+  check_settled("under the overcurrent ceiling");
+  if (clock_hops[0] != hops_before + 1) begin
+    error($sformatf("cluster 0 made %0d hops, 1 expected", clock_hops[0] - hops_before));
+  end
+  for (int i = first_event; i < seq.history.size(); i++) begin
+    if (seq.history[i].kind == SEQ_CLK_REQ && seq.history[i].index == 0) begin
+      requests = {requests, $sformatf(" %0d", seq.history[i].code)};
+    end
+  end
+  if (requests != $sformatf(" %0d 20", hop_code)) begin
+    error($sformatf("cluster 0 requested%s, expected %0d then 20", requests, hop_code));
+  end
+
+  oc_active = 1'b0;
+  wait_settled(SETTLE_LIMIT);
+  check_settled("after the ceiling");
+endtask
+
+// A fault that the late acknowledge does not clear, and a FAULT_CLEAR that
+// waits for the handshake to go idle
+task automatic test_clk_fault_clear();
+  int requests_before;
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+
+  clock_late[2] = int'(cfg.relock_cycles()) + 20_000;
+  set_fixed_all(150);
+  while (!freq_req[2]) @(posedge clk);
+  wait_cycles(int'(cfg.relock_cycles()) + 2000);
+  if (dvfs_bus.clk_fault[2] !== 1'b1) error("no clock fault on cluster 2");
+  while (freq_req[2] || freq_ack[2]) @(posedge clk);
+  wait_cycles(1000);
+  if (dvfs_bus.clk_fault[2] !== 1'b1) error("clock fault of cluster 2 cleared by its late ack");
+  if (int'(dvfs_bus.fcode_ack[2]) != 150) error("late ack of cluster 2 not taken");
+
+  requests_before = seq.count(SEQ_CLK_REQ, 2);
+  clock_late[2] = 0;
+  set_fixed_all(90);
+  wait_settled(SETTLE_LIMIT);
+  if (seq.count(SEQ_CLK_REQ, 2) != requests_before) error("faulted cluster 2 got a new request");
+  check_settled("cluster 2 faulted");
+
+  pulse_fault_clear();
+  wait_settled(SETTLE_LIMIT);
+  if (dvfs_bus.clk_fault[2] !== 1'b0) error("FAULT_CLEAR left the fault of cluster 2");
+  check_settled("after FAULT_CLEAR");
+
+  // Cleared while the request is still open: the fault goes once it is idle
+  clock_late[4] = int'(cfg.relock_cycles()) + 20_000;
+  set_fixed_all(130);
+  while (!freq_req[4]) @(posedge clk);
+  wait_cycles(int'(cfg.relock_cycles()) + 2000);
+  if (dvfs_bus.clk_fault[4] !== 1'b1) error("no clock fault on cluster 4");
+  pulse_fault_clear();
+  wait_cycles(100);
+  if (dvfs_bus.clk_fault[4] !== 1'b1) error("fault of cluster 4 cleared with its request open");
+  clock_late[4] = 0;
+  while (freq_req[4] || freq_ack[4]) @(posedge clk);
+  wait_cycles(16);
+  wait_settled(SETTLE_LIMIT);
+  if (dvfs_bus.clk_fault[4] !== 1'b0) error("remembered FAULT_CLEAR not applied to cluster 4");
+  check_settled("after the remembered FAULT_CLEAR");
+endtask
+
+// Enable written again before the disable has reached its safe point
+task automatic test_enable_during_disable();
+  set_fixed_all(200);
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  cfg_bus.enable <= 1'b0;
+  wait_cycles(20);
+  cfg_bus.enable <= 1'b1;
+  wait_cycles(20);
+  if (dvfs_bus.quiet === 1'b1) error("quiet period started before the disable finished");
+  enable_and_wait_running(400_000);
+  wait_settled(SETTLE_LIMIT);
+  check_settled("enabled again");
+
+  cfg_bus.enable <= 1'b0;
+  wait_cycles(20_000);
+  if (dvfs_bus.running !== 1'b0 || dvfs_bus.safe_active !== 1'b1) begin
+    error("disable left the controller running or outside the safe point");
+  end
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(dvfs_bus.fcode_ack[c]) != cfg.safe_fcode) error($sformatf(
+          "cluster %0d at %0d after the disable", c, dvfs_bus.fcode_ack[c]));
+  end
+endtask
+
 // ----------------------------------------------------------------------------
 // Random
 // ----------------------------------------------------------------------------
@@ -189,6 +357,10 @@ task automatic run_test(input string name);
     "dvfs_retries_exhausted": test_retries_exhausted();
     "dvfs_clk_fault":         test_clk_fault();
     "dvfs_urgent_cut":        test_urgent_cut();
+    "dvfs_lower_waits_held":  test_lower_waits_held();
+    "dvfs_hop_then_relock":   test_hop_then_relock();
+    "dvfs_clk_fault_clear":   test_clk_fault_clear();
+    "dvfs_enable_during_disable": test_enable_during_disable();
     default: begin
       if ($sscanf(name, "dvfs_random_%d", seed) == 1) test_random(seed);
       else error($sformatf("unknown test %s", name));
