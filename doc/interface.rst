@@ -872,8 +872,9 @@ overcurrent ceiling), or SAFE.FCODE during the safe point).
 
 The compute target is ``vcode(j) + LL_GUARD_C`` for the lowest entry *j* whose
 guarded code is at most 255 and whose ``fcode`` is at least the highest value
-of max(g, held code) over the clusters, where g is the grant after the
-safe-point override and the held code is the sequencer's (section 10.3). If no
+of max(g, held code, wanted code) over the clusters, where g is the grant after
+the safe-point override, and the held and wanted codes are the sequencer's
+(section 10.3). If no
 entry qualifies, the highest usable entry is taken. If no entry is usable at
 all, every grant is SAFE.FCODE and the compute target is 255. While the safe point is active the compute target is the larger of
 SAFE.VCODE_C and that value. The uncore target is
@@ -931,7 +932,10 @@ so that a late answer to a retried command is never taken for the next one.
 Each cluster keeps its acknowledged code F, its effective code E, its VCO code
 V with a known flag, and any request in flight with its code Q and effective
 code Qe. The held code is max(E, Qe) while a request is in flight and E
-otherwise.
+otherwise. The wanted code is the effective code of a request for the
+channel's goal T (below), which the arbiter covers in the compute target, so
+that a grant whose effective code is one above it is not left waiting for a
+rail that never rises.
 
 The effective code of a request for q is:
 
@@ -944,15 +948,18 @@ The effective code of a request for q is:
 After the acknowledge of a relock, V becomes q and known. After any
 acknowledge of a request with q ≥ 128, V becomes q and known.
 
-A channel with no fault and an idle handshake compares its grant G with F:
+The goal T of a channel is its grant G, or G − 1 when the effective code of G
+is above the ``fcode`` of the highest usable compute entry (the table top with
+an unknown VCO code, for example). A channel with no fault and an idle
+handshake compares T with F:
 
-- G < F (decrease): requested at once. A hop is used when V is known and the
-  grant may hop (section 10.1), or the grant is urgent and 2G ≤ V. The channel
+- T < F (decrease): requested at once. A hop is used when V is known and the
+  grant may hop (section 10.1), or the grant is urgent and 2T ≤ V. The channel
   then requests V >> k for the smallest k in 1 to 3 with ceil(V / 2\ :sup:`k`)
-  ≤ G, or k = 3 if there is none, and relocks to G after the hop's
-  acknowledge. An urgent decrease without a hop requests G and raises the
+  ≤ T, or k = 3 if there is none, and relocks to T after the hop's
+  acknowledge. An urgent decrease without a hop requests T and raises the
   throttle bridge (section 10.6) until the acknowledge.
-- G > F (increase): requested only when its effective code is at most the
+- T > F (increase): requested only when its effective code is at most the
   ``fcode`` of the highest compute entry whose guarded code is at most the
   compute floor, the cluster's droop response is not active, and no compute
   lowering is ready or waiting.
@@ -994,10 +1001,14 @@ reset, and the one of a disable until the next enable.
 When the controller is enabled the sequencer first waits a quiet period of
 16 × QUIET cycles, and then until every ``freq_ack`` is low. It issues nothing
 during the period and ignores every acknowledge, because a peer may still
-finish a transfer begun before a reset. STATUS.QUIET is set meanwhile.
+finish a transfer begun before a reset. The one exception is a faulted channel
+whose own request is still high: it takes its acknowledge, because this
+controller started that transfer and the generator holds ``freq_ack`` until
+the request falls. STATUS.QUIET is set meanwhile.
 
-It then counts every cluster at the top compute ``fcode`` with an unknown VCO
-code, and every rail at code 0, and enters the safe point (start-up). Once
+After 8 more cycles it counts every cluster without a clock fault at the top
+compute ``fcode`` with an unknown VCO code, and every rail at code 0, and
+enters the safe point (start-up). A faulted cluster keeps its codes. Once
 every cluster without a clock fault has acknowledged SAFE.FCODE and every rail
 without a final fault has acknowledged its target, STATUS.RUNNING is set and
 the sequencer follows the arbiter.
@@ -1016,6 +1027,18 @@ during the quiet period. While disabled they count as unexpected.
 
 After reset every cluster's acknowledged, effective and held code is the reset
 value of SAFE.FCODE (0x10).
+
+10.6 Throttle bridge and droop deferral
+---------------------------------------
+
+The sequencer asks the droop unit for throttle level BRIDGE_LEVEL on a cluster
+from an urgent decrease request without a hop until its acknowledge
+(``droop_bus.bridge_req[c]``). The droop unit's throttle pins show the higher
+of its own level, the overcurrent level and the bridge level. While the droop
+unit is planned, the bridge request is visible on that interface signal only
+and the pins stay at 0.
+
+An increase for a cluster whose droop response is active waits until it ends.
 
 10.7 Latency and timer resolution
 ---------------------------------
@@ -1039,18 +1062,6 @@ Quiet period                                          16 × QUIET + 1 to + 16
 
 N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup at
 the compute floor is current, 2 to 4 cycles after the floor changes.
-
-10.6 Throttle bridge and droop deferral
----------------------------------------
-
-The sequencer asks the droop unit for throttle level BRIDGE_LEVEL on a cluster
-from an urgent decrease request without a hop until its acknowledge
-(``droop_bus.bridge_req[c]``). The droop unit's throttle pins show the higher
-of its own level, the overcurrent level and the bridge level. While the droop
-unit is planned, the bridge request is visible on that interface signal only
-and the pins stay at 0.
-
-An increase for a cluster whose droop response is active waits until it ends.
 
 11 Planned units
 ================
@@ -1124,7 +1135,7 @@ Regulator acknowledge timeout                             Retry; after the last 
                                                           at start-up or in the safe point is a final fault
 Acknowledge with nothing outstanding                      Ignored, counted, interrupt
 Clock acknowledge timeout                                 Cluster held at the higher code, no new request,
-                                                          partial safe point, interrupt
+                                                          partial safe point if one is entered, interrupt
 Overcurrent alert                                         Overcurrent ceiling, throttle, interrupt, event
 Thermal trip                                              ``emergency_shutdown`` until reset, safe point
 ========================================================  ==================================================

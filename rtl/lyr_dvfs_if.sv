@@ -8,6 +8,7 @@ interface lyr_dvfs_if;
   // Per cluster
   fcode_t [NUM_CLUSTERS-1:0] fcode_ack;
   fcode_t [NUM_CLUSTERS-1:0] fcode_held;
+  fcode_t [NUM_CLUSTERS-1:0] fcode_want;
   logic   [NUM_CLUSTERS-1:0] clk_busy;
   logic   [NUM_CLUSTERS-1:0] clk_fault;
   logic   [NUM_CLUSTERS-1:0] trans_done;
@@ -25,12 +26,12 @@ interface lyr_dvfs_if;
   logic                      quiet;
 
   modport dvfs (
-    output fcode_ack, fcode_held, clk_busy, clk_fault, trans_done,
+    output fcode_ack, fcode_held, fcode_want, clk_busy, clk_fault, trans_done,
     output vcode_ack, vcode_out, rail_busy, reg_fault,
     output running, safe_active, partial_safe, quiet
   );
 
-  modport arb   (input fcode_held, safe_active, running);
+  modport arb   (input fcode_held, fcode_want, safe_active, running);
   modport climb (input fcode_ack, clk_busy, clk_fault, trans_done, running, safe_active);
   modport proxy (input vcode_ack, vcode_out, rail_busy);
   modport droop (input running);
