@@ -675,15 +675,19 @@ IRQ_ENABLE written in the cycle a status bit is set   ``irq`` follows both one c
 ==========
 
 The timebase counts ``clk`` cycles. ``us_tick`` is high for one cycle every
-C cycles, where C is the active CYCLES_PER_US (values below 2 act as 2). The
+C cycles, where C is the active CYCLES_PER_US (values below 20 act as 20,
+because the telemetry and limiter sequences take up to 16 cycles a µs). The
 first tick is high in the C-th cycle after reset is released. The TIMESTAMP
-register increments at the edge that raises ``us_tick``.
+register increments at the edge that raises ``us_tick`` and wraps at
+2\ :sup:`32`.
 
 The epoch counter counts µs ticks. ``epoch_tick`` is high together with the
 µs tick that completes E microseconds, where E is the active EPOCH_US clamped
 to 10 to 10,000. The pair phase is 0 in the first epoch after reset and
 toggles at each epoch tick (the + half is phase 0, the − half phase 1).
-EPOCH_COUNT increments at each epoch tick. A change of CYCLES_PER_US or
+EPOCH_COUNT increments at the edge that ends the epoch-tick cycle, so a read
+whose setup cycle is the tick sees the new TIMESTAMP and the old EPOCH_COUNT.
+The pair phase already shows the new epoch's phase in the tick cycle. A change of CYCLES_PER_US or
 EPOCH_US takes effect from the next count, and an epoch already longer than
 the new length ends at the next µs tick.
 
@@ -737,7 +741,9 @@ The uncore alert has no other effect.
 With T the cycle of a µs tick, the medians' snapshot is taken in cycle T and
 the power valid is high in cycle T + 5. The registered overcurrent alert, the
 overcurrent ceiling and their interrupts follow the pin by one cycle. The
-overcurrent ceiling does not depend on CTRL.EN.
+overcurrent ceiling does not depend on CTRL.EN. The interrupt status bit of a
+rising alert is set at the edge after the registered alert rises, so it reads
+set from the second cycle after the pin.
 
 9 Limiter
 =========
@@ -766,7 +772,9 @@ samples, where s is SHIFTi clamped to 0 to 10, it takes the mean
 else ``y ← y − q``.
 
 Every window value starts at 0 after reset and runs whether or not the
-controller is enabled. The time constant is 2\ :sup:`s` / (ALPHAi / 65536) µs.
+controller is enabled. A commit restarts every window's sample count and
+accumulator (the window values are kept), so that a changed SHIFTi never
+averages samples taken under the old one. The time constant is 2\ :sup:`s` / (ALPHAi / 65536) µs.
 The current filter uses window 0's s and α on the compute rail's median
 current, snapshotted at the same µs tick as the power, with the same update.
 
@@ -782,7 +790,9 @@ While enabled, at each epoch tick the limiter updates
 ``λ ← clamp(λ + ((yt − (LIMITt − GUARDt)) >>> LAMBDA_SHIFT), LAMBDA_MIN, LAMBDA_MAX)``
 
 with an arithmetic (floor) shift and the window values of the last µs before
-the tick. λ is 0 after reset and set to LAMBDA_MIN while disabled.
+the tick. The clamp is min(max(sum, LAMBDA_MIN), LAMBDA_MAX), so LAMBDA_MAX
+wins if the range is empty. At a commit's epoch tick the update uses the
+settings active before the commit. λ is 0 after reset and set to LAMBDA_MIN while disabled.
 
 9.4 Frequency ceiling
 ---------------------
@@ -822,7 +832,8 @@ disabled. Activation and release each log an event.
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
 ceiling, or the highest grant when the ceiling is inactive. The rise count
 restarts whenever a channel is over. RISE_US of 0 acts as 1. The overshoots
-are tracked only while enabled and include the present µs. Disabling with the
+are tracked only while enabled, are cleared while disabled, and include the
+present µs. Disabling with the
 ceiling active releases it.
 
 The table below gives the limiter's latencies, with V the cycle of the
