@@ -739,9 +739,9 @@ The uncore alert has no other effect.
 -----------
 
 With T the cycle of a µs tick, the medians' snapshot is taken in cycle T and
-the power valid is high in cycle T + 5. The registered overcurrent alert, the
-overcurrent ceiling and their interrupts follow the pin by one cycle. The
-overcurrent ceiling does not depend on CTRL.EN. The interrupt status bit of a
+the power valid is high in cycle T + 5. The registered overcurrent alert and the
+overcurrent ceiling follow the pin by one cycle. The overcurrent ceiling does
+not depend on CTRL.EN. The interrupt status bit of a
 rising alert is set at the edge after the registered alert rises, so it reads
 set from the second cycle after the pin.
 
