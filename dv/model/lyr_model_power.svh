@@ -456,6 +456,14 @@ class power_model;
     end
   endfunction
 
+  function bit [3:0] hot_flags();
+    return {hot[3], hot[2], hot[1], hot[0]};
+  endfunction
+
+  function bit [3:0] over_flags();
+    return {over[3], over[2], over[1], over[0]};
+  endfunction
+
   // Ceiling step while any channel is hot
   function int fall_step();
     int step;
