@@ -563,6 +563,7 @@ CEIL_CFG        3:0      STEP_SHIFT                4         Ceiling step shift
 CEIL_CFG        7:4      STEP_MAX                  8         Largest ceiling step
 CEIL_CFG        15:8     RISE_US                   4         µs per ceiling rise
 CEIL_CFG        23:16    CEIL_FLOOR                10        Lowest ceiling
+CEIL_CFG        31:24    FALL_US                   4         µs between ceiling falls
 REG_TMO         15:0     TMO_BASE_C                100       Compute timeout base, 16 cycles
 REG_TMO         31:16    TMO_BASE_U                100       Uncore timeout base, 16 cycles
 REG_TMO_CODE    7:0      TMO_CODE_C                10        Compute time per code, 16 cycles
@@ -830,7 +831,12 @@ An inactive ceiling reads 255. The ceiling is inactive while the controller is
 disabled. Activation and release each log an event.
 
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
-ceiling, or the highest grant when the ceiling is inactive. The rise count
+ceiling, or the highest grant when the ceiling is inactive. An active ceiling
+falls again only when at least FALL_US µs have passed since its last fall (0
+acts as 1), and holds in the µs between. The spacing lets a frequency cut
+reach the sampled power before the next cut, because a relock and the
+telemetry take several µs, and a ceiling that fell every µs would cut far past
+what the cap needs. The rise count
 restarts whenever a channel is over. RISE_US of 0 acts as 1. The overshoots
 are tracked only while enabled, are cleared while disabled, and include the
 present µs. Disabling with the

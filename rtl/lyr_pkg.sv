@@ -148,6 +148,7 @@ package lyr_pkg;
     logic [3:0]                           ceil_step_shift;
     logic [3:0]                           ceil_step_max;
     logic [7:0]                           ceil_rise_us;
+    logic [7:0]                           ceil_fall_us;
     fcode_t                               ceil_floor;
   } cfg_limit_t;
 

@@ -94,6 +94,7 @@ module lyr_regs_shadow
     limit_cfg.ceil_step_max   = active[SH_CEIL_CFG][7:4];
     limit_cfg.ceil_rise_us    = active[SH_CEIL_CFG][15:8];
     limit_cfg.ceil_floor      = active[SH_CEIL_CFG][23:16];
+    limit_cfg.ceil_fall_us    = active[SH_CEIL_CFG][31:24];
   end
 
   always_comb begin
