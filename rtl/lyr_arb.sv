@@ -21,12 +21,13 @@ module lyr_arb
   // --------------------------------------------------------------------------
   typedef fcode_t [NUM_CLUSTERS-1:0] cluster_fcode_t;
 
-  // Compute table as seen by stage 3
+  // Guarded compute table, shared by stages 2 and 3
   typedef struct packed {
     logic [VF_ENTRIES-1:0]   usable;
     fcode_t [VF_ENTRIES-1:0] fcode;
     vcode_t [VF_ENTRIES-1:0] guarded;
     vcode_t                  fallback;
+    fcode_t                  top;
   } entries_t;
 
   typedef struct packed {
@@ -35,11 +36,11 @@ module lyr_arb
     cluster_fcode_t protective_free;
     logic           hop_ok;
     cluster_fcode_t held;
+    cluster_fcode_t want;
     logic           safe_active;
     fcode_t         safe_fcode;
     vcode_t         safe_vcode_c;
     vcode_t         uncore_target;
-    fcode_t         top;
   } stage1_t;
 
   typedef struct packed {
@@ -48,23 +49,22 @@ module lyr_arb
     logic                    hop_ok;
     fcode_t                  request_max;
     fcode_t                  free_max;
-    fcode_t                  held_max;
+    fcode_t                  need_max;
     fcode_t                  top;
     fcode_t                  safe_fcode;
     logic [VF_ENTRIES-1:0]   above_safe;
     logic [VF_ENTRIES-1:0]   above_top;
     logic                    safe_active;
+    vcode_t                  safe_vcode_c;
     vcode_t                  uncore_target;
   } stage2_t;
 
   stage1_t  s1_next;
   stage1_t  s1_q;
-  entries_t s1_entries_next;
-  entries_t s1_entries_q;
   stage2_t  s2_next;
   stage2_t  s2_q;
-  entries_t s2_entries_next;
-  entries_t s2_entries_q;
+  entries_t entries_next;
+  entries_t entries_q;
 
   // Balanced tree keeps the 8-way maximum at three compare levels
   function automatic fcode_t max_over_clusters(input cluster_fcode_t value);
@@ -80,7 +80,64 @@ module lyr_arb
   endfunction
 
   // ==========================================================================
-  // Stage 1: requests, ceilings and table limits
+  // Guarded compute table
+  // ==========================================================================
+  vcode_t                             guard_c;
+  logic   [VF_ENTRIES-1:0][VCODE_W:0] guarded_sum;
+  fcode_t                             top_fcode;
+  vcode_t                             top_guarded;
+
+  assign guard_c = cfg.arb_cfg.ll_guard[RAIL_COMPUTE];
+
+  always_comb begin
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      guarded_sum[j] = {1'b0, cfg.vf[RAIL_COMPUTE][j].vcode} + {1'b0, guard_c};
+      entries_next.usable[j] = ~guarded_sum[j][VCODE_W];
+      entries_next.fcode[j] = cfg.vf[RAIL_COMPUTE][j].fcode;
+      entries_next.guarded[j] = guarded_sum[j][VCODE_W-1:0];
+    end
+  end
+
+  // With no usable entry every grant falls to SAFE.FCODE and the compute
+  // target saturates at the top voltage code.
+  logic [VF_ENTRIES-1:0] top_select;
+
+  always_comb begin
+    top_fcode   = '0;
+    top_guarded = (entries_next.usable == '0) ? VCODE_MAX : '0;
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      top_select[j] = entries_next.usable[j] && ((entries_next.usable >> (j + 1)) == '0);
+      top_fcode     = top_fcode | (top_select[j] ? entries_next.fcode[j] : '0);
+      top_guarded   = top_guarded | (top_select[j] ? entries_next.guarded[j] : '0);
+    end
+  end
+
+  assign entries_next.fallback = top_guarded;
+  assign entries_next.top      = top_fcode;
+
+  // The tables change only while disabled and LL_GUARD_C only at a commit,
+  // so the copy is loaded while disabled and when the guard moves, and its
+  // flops stay idle in steady operation.
+  vcode_t entries_guard_q;
+  logic   entries_valid_q;
+  logic   entries_load;
+
+  assign entries_load = !cfg.enable || !entries_valid_q || (guard_c != entries_guard_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entries_q       <= '0;
+      entries_guard_q <= '0;
+      entries_valid_q <= 1'b0;
+    end else if (entries_load) begin
+      entries_q       <= entries_next;
+      entries_guard_q <= guard_c;
+      entries_valid_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: requests, ceilings and uncore target
   // ==========================================================================
 
   // --------------------------------------------------------------------------
@@ -111,42 +168,9 @@ module lyr_arb
 
       s1_next.unprotected[c] = min_fcode(mode_request[c], cfg.arb_cfg.fmax[c]);
       s1_next.protective_free[c] = min_fcode(therm.ceiling[c], oc_ceiling);
-      s1_next.protective[c]  = min_fcode(s1_next.protective_free[c], limit_ceiling);
+      s1_next.protective[c] = min_fcode(s1_next.protective_free[c], limit_ceiling);
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Usable compute entries
-  // --------------------------------------------------------------------------
-  logic   [VF_ENTRIES-1:0][VCODE_W:0] guarded_sum;
-  fcode_t                             top_fcode;
-  vcode_t                             top_guarded;
-
-  always_comb begin
-    for (int j = 0; j < VF_ENTRIES; j++) begin
-      guarded_sum[j] = {1'b0, cfg.vf[RAIL_COMPUTE][j].vcode} +
-                       {1'b0, cfg.arb_cfg.ll_guard[RAIL_COMPUTE]};
-      s1_entries_next.usable[j] = ~guarded_sum[j][VCODE_W];
-      s1_entries_next.fcode[j] = cfg.vf[RAIL_COMPUTE][j].fcode;
-      s1_entries_next.guarded[j] = guarded_sum[j][VCODE_W-1:0];
-    end
-  end
-
-  // With no usable entry every grant falls to SAFE.FCODE and the compute
-  // target saturates at the top voltage code.
-  logic [VF_ENTRIES-1:0] top_select;
-
-  always_comb begin
-    top_fcode   = '0;
-    top_guarded = (s1_entries_next.usable == '0) ? VCODE_MAX : '0;
-    for (int j = 0; j < VF_ENTRIES; j++) begin
-      top_select[j] = s1_entries_next.usable[j] && ((s1_entries_next.usable >> (j + 1)) == '0);
-      top_fcode     = top_fcode | (top_select[j] ? s1_entries_next.fcode[j] : '0);
-      top_guarded   = top_guarded | (top_select[j] ? s1_entries_next.guarded[j] : '0);
-    end
-  end
-
-  assign s1_entries_next.fallback = top_guarded;
 
   // --------------------------------------------------------------------------
   // Uncore target
@@ -165,19 +189,17 @@ module lyr_arb
   // --------------------------------------------------------------------------
   assign s1_next.hop_ok = telem.oc_active || therm.trip;
   assign s1_next.held = dvfs.fcode_held;
+  assign s1_next.want = dvfs.fcode_want;
   assign s1_next.safe_active = dvfs.safe_active;
   assign s1_next.safe_fcode = cfg.safe.safe_fcode;
   assign s1_next.safe_vcode_c = cfg.safe.safe_vcode[RAIL_COMPUTE];
   assign s1_next.uncore_target = uncore_target;
-  assign s1_next.top = top_fcode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_q         <= '0;
-      s1_entries_q <= '0;
+      s1_q <= '0;
     end else begin
-      s1_q         <= s1_next;
-      s1_entries_q <= s1_entries_next;
+      s1_q <= s1_next;
     end
   end
 
@@ -195,55 +217,45 @@ module lyr_arb
       s2_next.urgent[c] = (s1_q.protective[c] < s1_q.unprotected[c]);
 
       // The SAFE.FCODE floor wins over a table top below it
-      clipped[c]        = max_fcode(min_fcode(request[c], s1_q.top), s1_q.safe_fcode);
+      clipped[c]        = max_fcode(min_fcode(request[c], entries_q.top), s1_q.safe_fcode);
       s2_next.grant[c]  = s1_q.safe_active ? s1_q.safe_fcode : clipped[c];
     end
   end
 
-  // The highest max(grant, held) is not formed, because the clip and the 8-way
-  // maximum in series miss the cycle. The clip commutes with the maximum, so
-  // stage 3 tests each entry against the unclipped request maximum, the clip
-  // bounds and the held maximum in parallel.
+  // The highest max(grant, held, want) is not formed, because the clip and
+  // the 8-way maximum in series miss the cycle. The clip commutes with the
+  // maximum, so stage 3 tests each entry against the unclipped request
+  // maximum, the clip bounds and the sequencer maximum in parallel.
   always_comb begin
     for (int j = 0; j < VF_ENTRIES; j++) begin
-      s2_next.above_safe[j] = (s1_entries_q.fcode[j] >= s1_q.safe_fcode);
-      s2_next.above_top[j]  = (s1_entries_q.fcode[j] >= s1_q.top);
+      s2_next.above_safe[j] = (entries_q.fcode[j] >= s1_q.safe_fcode);
+      s2_next.above_top[j]  = (entries_q.fcode[j] >= entries_q.top);
     end
   end
 
-  // The SAFE.VCODE_C floor is applied to every entry here, because after the
-  // entry select it misses the cycle. The select picks one code, so the result
-  // is the same.
+  cluster_fcode_t sequencer_need;
+
   always_comb begin
-    s2_entries_next = s1_entries_q;
-    if (s1_q.safe_active) begin
-      for (int j = 0; j < VF_ENTRIES; j++) begin
-        if (s1_q.safe_vcode_c > s1_entries_q.guarded[j]) begin
-          s2_entries_next.guarded[j] = s1_q.safe_vcode_c;
-        end
-      end
-      if (s1_q.safe_vcode_c > s1_entries_q.fallback) begin
-        s2_entries_next.fallback = s1_q.safe_vcode_c;
-      end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sequencer_need[c] = max_fcode(s1_q.held[c], s1_q.want[c]);
     end
   end
 
   assign s2_next.hop_ok        = s1_q.hop_ok;
   assign s2_next.request_max   = max_over_clusters(request);
   assign s2_next.free_max      = max_over_clusters(request_free);
-  assign s2_next.top           = s1_q.top;
+  assign s2_next.top           = entries_q.top;
   assign s2_next.safe_fcode    = s1_q.safe_fcode;
-  assign s2_next.held_max      = max_over_clusters(s1_q.held);
+  assign s2_next.need_max      = max_over_clusters(sequencer_need);
   assign s2_next.safe_active   = s1_q.safe_active;
+  assign s2_next.safe_vcode_c  = s1_q.safe_vcode_c;
   assign s2_next.uncore_target = s1_q.uncore_target;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_q         <= '0;
-      s2_entries_q <= '0;
+      s2_q <= '0;
     end else begin
-      s2_q         <= s2_next;
-      s2_entries_q <= s2_entries_next;
+      s2_q <= s2_next;
     end
   end
 
@@ -258,20 +270,35 @@ module lyr_arb
     for (int j = 0; j < VF_ENTRIES; j++) begin
       covers_grant[j] = s2_q.above_safe[j] &&
                         (s2_q.safe_active || s2_q.above_top[j] ||
-                         (s2_entries_q.fcode[j] >= s2_q.request_max));
-      covers[j]       = s2_entries_q.usable[j] && covers_grant[j] &&
-                        (s2_entries_q.fcode[j] >= s2_q.held_max);
+                         (entries_q.fcode[j] >= s2_q.request_max));
+      covers[j] = entries_q.usable[j] && covers_grant[j] && (entries_q.fcode[j] >= s2_q.need_max);
     end
   end
+
+  // The SAFE.VCODE_C floor is applied to every entry ahead of the select,
+  // where it runs beside the cover compares instead of after them.
+  vcode_t [VF_ENTRIES-1:0] floored;
+  vcode_t                  floored_fallback;
+  logic                    floor_fallback;
+
+  always_comb begin
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      floored[j] = (s2_q.safe_active && (s2_q.safe_vcode_c > entries_q.guarded[j])) ?
+                   s2_q.safe_vcode_c : entries_q.guarded[j];
+    end
+  end
+
+  assign floor_fallback   = s2_q.safe_active && (s2_q.safe_vcode_c > entries_q.fallback);
+  assign floored_fallback = floor_fallback ? s2_q.safe_vcode_c : entries_q.fallback;
 
   // Lowest covering entry, else the highest usable one
   logic [VF_ENTRIES-1:0] entry_select;
 
   always_comb begin
-    entry_code = (covers == '0) ? s2_entries_q.fallback : '0;
+    entry_code = (covers == '0) ? floored_fallback : '0;
     for (int j = 0; j < VF_ENTRIES; j++) begin
       entry_select[j] = covers[j] && ((covers << (VF_ENTRIES - j)) == '0);
-      entry_code      = entry_code | (entry_select[j] ? s2_entries_q.guarded[j] : '0);
+      entry_code      = entry_code | (entry_select[j] ? floored[j] : '0);
     end
   end
 
@@ -282,8 +309,9 @@ module lyr_arb
   // must not include the ceiling itself. The clip commutes with the maximum.
   fcode_t free_grant_max;
 
-  assign free_grant_max = s2_q.safe_active ? s2_q.safe_fcode :
-                          max_fcode(min_fcode(s2_q.free_max, s2_q.top), s2_q.safe_fcode);
+  assign free_grant_max = s2_q.safe_active ? s2_q.safe_fcode : max_fcode(
+      min_fcode(s2_q.free_max, s2_q.top), s2_q.safe_fcode
+  );
 
   // --------------------------------------------------------------------------
   // Output registers

@@ -50,6 +50,8 @@ module lyr_dvfs
   // Sequencer control
   // --------------------------------------------------------------------------
   logic                      init;
+  logic                      init_active;
+  logic                      off;
   logic                      issue_en;
   logic                      ack_en;
   logic                      running;
@@ -61,11 +63,15 @@ module lyr_dvfs
   logic                      safe_exit;
   logic   [             4:0] safe_cause;
   logic                      safe_reached;
+  fcode_t                    top_fcode;
+  logic                      top_current;
 
   fcode_t [NUM_CLUSTERS-1:0] fcode_ack;
   fcode_t [NUM_CLUSTERS-1:0] fcode_eff;
   fcode_t [NUM_CLUSTERS-1:0] fcode_held;
+  fcode_t [NUM_CLUSTERS-1:0] fcode_want;
   fcode_t [NUM_CLUSTERS-1:0] req_eff;
+  logic   [NUM_CLUSTERS-1:0] at_goal;
   logic   [NUM_CLUSTERS-1:0] clk_busy;
   logic   [NUM_CLUSTERS-1:0] clk_fault;
   logic   [NUM_CLUSTERS-1:0] bridge_req;
@@ -98,7 +104,10 @@ module lyr_dvfs
       .ack_any      (|freq_ack),
       .any_clk_fault(|clk_fault),
       .safe_reached (safe_reached),
+      .top_current  (top_current),
       .init         (init),
+      .init_active  (init_active),
+      .off          (off),
       .issue_en     (issue_en),
       .ack_en       (ack_en),
       .running      (running),
@@ -119,8 +128,6 @@ module lyr_dvfs
   logic   fmax_floor_current;
   fcode_t fmax_target;
   logic   fmax_target_current;
-  fcode_t top_fcode;
-  logic   top_current;
 
   assign guard_c = cfg.arb_cfg.ll_guard[RAIL_COMPUTE];
 
@@ -131,6 +138,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .hold   (off),
       .fmax   (fmax_floor),
       .current(fmax_floor_current)
   );
@@ -142,6 +150,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .hold   (off),
       .fmax   (fmax_target),
       .current(fmax_target_current)
   );
@@ -153,6 +162,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .hold   (off),
       .fmax   (top_fcode),
       .current(top_current)
   );
@@ -226,7 +236,7 @@ module lyr_dvfs
     lyr_dvfs_clk u_clk (
         .clk          (clk),
         .rst_n        (rst_n),
-        .init         (init),
+        .init         (init_active),
         .issue_en     (issue_en),
         .ack_en       (ack_en),
         .raise_en     (raise_en),
@@ -245,7 +255,9 @@ module lyr_dvfs
         .fcode_ack    (fcode_ack[c]),
         .fcode_eff    (fcode_eff[c]),
         .fcode_held   (fcode_held[c]),
+        .fcode_want   (fcode_want[c]),
         .req_eff      (req_eff[c]),
+        .at_goal      (at_goal[c]),
         .busy         (clk_busy[c]),
         .fault        (clk_fault[c]),
         .bridge_req   (bridge_req[c]),
@@ -258,12 +270,14 @@ module lyr_dvfs
   // --------------------------------------------------------------------------
   // Safe point reached
   // --------------------------------------------------------------------------
+  // A cluster counts once it rests at its goal for SAFE.FCODE, which is one
+  // code lower when SAFE.FCODE itself would pass the table top.
   logic [NUM_CLUSTERS-1:0] cluster_safe;
   logic [NUM_RAILS-1:0]    rail_safe;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cluster_safe[c] = clk_fault[c] || (!clk_busy[c] && (fcode_ack[c] == cfg.safe.safe_fcode));
+      cluster_safe[c] = clk_fault[c] || at_goal[c];
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_safe[r] = rail_fault[r] || (!rail_busy[r] && (vcode_ack[r] == grant.rail_target[r]));
@@ -412,6 +426,7 @@ module lyr_dvfs
   // --------------------------------------------------------------------------
   assign dvfs.fcode_ack       = fcode_ack;
   assign dvfs.fcode_held      = fcode_held;
+  assign dvfs.fcode_want      = fcode_want;
   assign dvfs.clk_busy        = clk_busy;
   assign dvfs.clk_fault       = clk_fault;
   assign dvfs.trans_done      = clk_done;
@@ -435,6 +450,6 @@ module lyr_dvfs
   // Inputs not used by the sequencer, and request codes for the bound checker
   logic unused_inputs;
   assign unused_inputs = ^{tick.us_tick, tick.epoch_tick, tick.pair_phase, tick.timestamp,
-                           cfg.arb_cfg, cfg.safe.safe_vcode, top_current, req_eff};
+                           cfg.arb_cfg, cfg.safe.safe_vcode, req_eff};
 
 endmodule

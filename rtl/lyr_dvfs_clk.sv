@@ -34,7 +34,9 @@ module lyr_dvfs_clk
     output fcode_t fcode_ack,
     output fcode_t fcode_eff,
     output fcode_t fcode_held,
+    output fcode_t fcode_want,
     output fcode_t req_eff,
+    output logic   at_goal,
     output logic   busy,
     output logic   fault,
     output logic   bridge_req,
@@ -46,6 +48,9 @@ module lyr_dvfs_clk
 );
 
   localparam int unsigned TIMER_W = 17;
+
+  // A code from here up is never a hop of an unknown VCO code
+  localparam logic [FCODE_W:0] HOP_LIMIT = 9'd128;
 
   typedef logic [TIMER_W-1:0] timer_t;
 
@@ -59,7 +64,6 @@ module lyr_dvfs_clk
   logic   set_vco_q;
   fcode_t f_q;
   fcode_t e_q;
-  fcode_t held_q;
   fcode_t vco_q;
   logic   vco_known_q;
   logic   fault_q;
@@ -70,41 +74,144 @@ module lyr_dvfs_clk
   timer_t timer_q;
 
   // --------------------------------------------------------------------------
-  // Effective code of a request for the grant
+  // Divided VCO codes
   // --------------------------------------------------------------------------
-  fcode_t grant_eff;
-  logic   grant_is_hop;
+  typedef fcode_t [MAX_HOP_SHIFT:0] divided_t;
+  typedef logic [FCODE_W:0] wide_t;
+
+  divided_t                   vco_floor;
+  divided_t                   vco_ceil;
+  wide_t    [MAX_HOP_SHIFT:0] vco_floor_next;
+  logic     [MAX_HOP_SHIFT:0] ceil_above_top;
+  logic     [MAX_HOP_SHIFT:0] ceil_fits_floor;
+
+  // The rounded-up codes are compared through the truncated code and its
+  // remainder, which keeps the incrementer out of the compare.
+  logic     [MAX_HOP_SHIFT:0] remainder;
 
   always_comb begin
-    grant_eff    = grant;
-    grant_is_hop = 1'b0;
-    if (vco_known_q) begin
-      for (int k = MAX_HOP_SHIFT; k >= 0; k--) begin
-        if (grant == (vco_q >> k)) begin
-          grant_eff    = fcode_t'(({1'b0, vco_q} + ((9'd1 << k) - 9'd1)) >> k);
-          grant_is_hop = 1'b1;
-        end
-      end
-    end else if (!grant[FCODE_W-1]) begin
-      grant_eff = grant + fcode_t'(1);
+    for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
+      vco_floor[k] = vco_q >> k;
+      remainder[k] = (vco_q & ((8'd1 << k) - 8'd1)) != '0;
+      vco_ceil[k] = vco_floor[k] + fcode_t'(remainder[k]);
+      vco_floor_next[k] = {1'b0, vco_floor[k]} + wide_t'(1);
+      ceil_above_top[k]  = (vco_floor[k] > top_fcode) ||
+                           ((vco_floor[k] == top_fcode) && remainder[k]);
+      ceil_fits_floor[k] = (vco_floor[k] < fmax_floor) ||
+                           ((vco_floor[k] == fmax_floor) && !remainder[k]);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Divider hop for a cut
+  // Effective codes of the grant and the code below it
   // --------------------------------------------------------------------------
-  // The smallest shift from 1 to 3 whose rounded-up result fits the grant,
-  // or 3 when none does.
-  fcode_t hop_code;
-  fcode_t hop_eff;
+  // The grant is compared only with values formed from registers (divided
+  // VCO codes, table top, table value at the floor, and some of these plus
+  // one), so no decision waits for an effective code.
+  fcode_t                   grant_below;
+  wide_t                    grant_wide;
+  wide_t                    floor_next;
+  wide_t                    f_next;
+  logic   [MAX_HOP_SHIFT:0] grant_match;
+  logic   [MAX_HOP_SHIFT:0] below_match;
+  logic   [MAX_HOP_SHIFT:0] grant_pick;
+  logic   [MAX_HOP_SHIFT:0] below_pick;
+  logic                     grant_above_top;
+  logic                     grant_fits;
+  logic                     below_fits;
+
+  assign grant_below = grant - fcode_t'(1);
+  assign grant_wide  = {1'b0, grant};
+  assign floor_next  = {1'b0, fmax_floor} + wide_t'(1);
+  assign f_next      = {1'b0, f_q} + wide_t'(1);
 
   always_comb begin
-    hop_code = vco_q >> MAX_HOP_SHIFT;
-    hop_eff  = fcode_t'(({1'b0, vco_q} + 9'd7) >> MAX_HOP_SHIFT);
+    for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
+      grant_match[k] = vco_known_q && (grant == vco_floor[k]);
+      below_match[k] = vco_known_q && (grant_wide == vco_floor_next[k]);
+    end
+    for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
+      grant_pick[k] = grant_match[k] && ((grant_match & ((4'd1 << k) - 4'd1)) == '0);
+      below_pick[k] = below_match[k] && ((below_match & ((4'd1 << k) - 4'd1)) == '0);
+    end
+  end
+
+  always_comb begin
+    if (grant_match != '0) begin
+      grant_above_top = |(grant_pick & ceil_above_top);
+      grant_fits      = |(grant_pick & ceil_fits_floor);
+    end else if (vco_known_q || grant[FCODE_W-1]) begin
+      grant_above_top = grant > top_fcode;
+      grant_fits      = grant <= fmax_floor;
+    end else begin
+      grant_above_top = grant >= top_fcode;
+      grant_fits      = grant < fmax_floor;
+    end
+
+    // Unknown VCO: a code below 128 counts one higher, so G - 1 counts as G
+    if (below_match != '0) begin
+      below_fits = |(below_pick & ceil_fits_floor);
+    end else if (vco_known_q || (grant_wide > HOP_LIMIT)) begin
+      below_fits = grant_wide <= floor_next;
+    end else begin
+      below_fits = grant <= fmax_floor;
+    end
+  end
+
+  // Effective codes
+  fcode_t grant_eff;
+  fcode_t below_eff;
+
+  always_comb begin
+    grant_eff = '0;
+    below_eff = '0;
+    for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
+      grant_eff = grant_eff | (grant_pick[k] ? vco_ceil[k] : '0);
+      below_eff = below_eff | (below_pick[k] ? vco_ceil[k] : '0);
+    end
+    if (grant_match == '0) begin
+      grant_eff = (vco_known_q || grant[FCODE_W-1]) ? grant : grant + fcode_t'(1);
+    end
+    if (below_match == '0) begin
+      below_eff = (vco_known_q || (grant_wide > HOP_LIMIT)) ? grant_below : grant;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Goal
+  // --------------------------------------------------------------------------
+  logic   step_down;
+  fcode_t goal;
+  fcode_t goal_eff;
+  logic   goal_hop;
+
+  assign step_down = (grant != '0) && grant_above_top;
+  assign goal      = step_down ? grant_below : grant;
+  assign goal_eff  = step_down ? below_eff : grant_eff;
+  assign goal_hop  = step_down ? (below_match != '0) : (grant_match != '0);
+
+  // --------------------------------------------------------------------------
+  // Divider hop for a cut
+  // --------------------------------------------------------------------------
+  // The smallest shift from 1 to 3 whose rounded-up result fits the goal,
+  // or 3 when none does.
+  logic   [MAX_HOP_SHIFT:1] hop_fits;
+  fcode_t                   hop_code;
+  fcode_t                   hop_eff;
+
+  always_comb begin
+    for (int k = 1; k <= MAX_HOP_SHIFT; k++) begin
+      hop_fits[k] = step_down ? (vco_ceil[k] < grant) : (vco_ceil[k] <= grant);
+    end
+  end
+
+  always_comb begin
+    hop_code = vco_floor[MAX_HOP_SHIFT];
+    hop_eff  = vco_ceil[MAX_HOP_SHIFT];
     for (int k = MAX_HOP_SHIFT - 1; k >= 1; k--) begin
-      if (fcode_t'(({1'b0, vco_q} + ((9'd1 << k) - 9'd1)) >> k) <= grant) begin
-        hop_code = vco_q >> k;
-        hop_eff  = fcode_t'(({1'b0, vco_q} + ((9'd1 << k) - 9'd1)) >> k);
+      if (hop_fits[k]) begin
+        hop_code = vco_floor[k];
+        hop_eff  = vco_ceil[k];
       end
     end
   end
@@ -115,6 +222,7 @@ module lyr_dvfs_clk
   logic   idle;
   logic   lower;
   logic   raise;
+  logic   halve_fits;
   logic   use_hop;
   logic   raise_fits;
   logic   issue;
@@ -125,11 +233,11 @@ module lyr_dvfs_clk
   logic   issue_bridge;
 
   assign idle = !req_q && !freq_ack && !fault_q;
-  assign lower = grant < f_q;
-  assign raise = grant > f_q;
-  assign use_hop    = vco_known_q && !relock_pending_q &&
-                      (cut.hop_ok || (cut.urgent && ({grant, 1'b0} <= {1'b0, vco_q})));
-  assign raise_fits = raise_en && !droop_active && (grant_eff <= fmax_floor);
+  assign lower = step_down ? (grant <= f_q) : (grant < f_q);
+  assign raise = step_down ? (grant_wide > f_next) : (grant > f_q);
+  assign halve_fits = step_down ? (grant_wide <= vco_floor_next[1]) : (grant <= vco_floor[1]);
+  assign use_hop = vco_known_q && !relock_pending_q && (cut.hop_ok || (cut.urgent && halve_fits));
+  assign raise_fits = raise_en && !droop_active && (step_down ? below_fits : grant_fits);
   assign issue = issue_en && idle && (lower || (raise && raise_fits));
 
   always_comb begin
@@ -140,10 +248,10 @@ module lyr_dvfs_clk
       issue_set_vco = 1'b0;
       issue_bridge  = 1'b0;
     end else begin
-      issue_code    = grant;
-      issue_eff     = grant_eff;
-      issue_hop_tmo = grant_is_hop;
-      issue_set_vco = (vco_known_q && !grant_is_hop) || grant[FCODE_W-1];
+      issue_code    = goal;
+      issue_eff     = goal_eff;
+      issue_hop_tmo = goal_hop;
+      issue_set_vco = (vco_known_q && !goal_hop) || goal[FCODE_W-1];
       issue_bridge  = lower && cut.urgent;
     end
   end
@@ -155,6 +263,10 @@ module lyr_dvfs_clk
   logic expire;
   logic unexpected;
 
+  // A faulted channel keeps its codes through a re-enable
+  logic init_load;
+
+  assign init_load  = init && !req_q && !fault_q;
   assign take_ack   = req_q && freq_ack;
   assign expire     = req_q && !freq_ack && !fault_q && (timer_q == '0);
   assign unexpected = ack_en && freq_ack && !ack_prev_q && !req_q;
@@ -196,24 +308,18 @@ module lyr_dvfs_clk
         vco_q       <= code_q;
         vco_known_q <= 1'b1;
       end
-    end else if (init && !req_q) begin
+    end else if (init_load) begin
       f_q         <= top_fcode;
       e_q         <= top_fcode;
       vco_known_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_q <= SAFE_FCODE_RESET;
-    end else if (take_ack) begin
-      held_q <= qe_q;
-    end else if (issue) begin
-      held_q <= max_fcode(e_q, issue_eff);
-    end else if (init && !req_q) begin
-      held_q <= top_fcode;
-    end
-  end
+  // Held code from the registered E and Qe, which keeps the max compare
+  // off the issue path
+  fcode_t held;
+
+  assign held = req_q ? max_fcode(e_q, qe_q) : e_q;
 
   // Hop then relock
   always_ff @(posedge clk) begin
@@ -289,8 +395,10 @@ module lyr_dvfs_clk
   assign freq_req    = req_q;
   assign fcode_ack   = f_q;
   assign fcode_eff   = e_q;
-  assign fcode_held  = held_q;
+  assign fcode_held  = held;
+  assign fcode_want  = goal_eff;
   assign req_eff     = qe_q;
+  assign at_goal     = !req_q && (f_q == goal);
   assign busy        = req_q;
   assign fault       = fault_q;
   assign bridge_req  = bridge_q;

@@ -19,9 +19,12 @@ module lyr_dvfs_ctrl
     input logic        ack_any,
     input logic        any_clk_fault,
     input logic        safe_reached,
+    input logic        top_current,
 
     // Sequencer control
     output logic init,
+    output logic init_active,
+    output logic off,
     output logic issue_en,
     output logic ack_en,
 
@@ -70,12 +73,14 @@ module lyr_dvfs_ctrl
   // Settle counter
   // --------------------------------------------------------------------------
   // Counts cycles with the safe point reached in the start-up and stop
-  // states, and the fixed wait of the init state.
+  // states, and cycles with a current table top in the init state.
   logic                  settle_run;
+  logic                  settle_done;
 
-  assign settle_run = (state_q == ST_INIT) ||
-                      (((state_q == ST_START) || (state_q == ST_STOP)) && safe_reached);
+  assign settle_run  = ((state_q == ST_INIT) && top_current) ||
+                       (((state_q == ST_START) || (state_q == ST_STOP)) && safe_reached);
   assign settled = &settle_q;
+  assign settle_done = settled && settle_run;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,14 +128,14 @@ module lyr_dvfs_ctrl
       ST_INIT: begin
         if (!enable) begin
           state_next = ST_OFF;
-        end else if (settled) begin
+        end else if (settle_done) begin
           state_next = ST_START;
         end
       end
       ST_START: begin
         if (!enable) begin
           state_next = ST_STOP;
-        end else if (settled) begin
+        end else if (settle_done) begin
           state_next = ST_RUN;
         end
       end
@@ -140,7 +145,7 @@ module lyr_dvfs_ctrl
         end
       end
       ST_STOP: begin
-        if (settled) begin
+        if (settle_done) begin
           state_next = ST_OFF;
         end
       end
@@ -229,8 +234,10 @@ module lyr_dvfs_ctrl
   end
 
   assign init = init_q;
+  assign init_active = (state_q == ST_INIT);
+  assign off = (state_q == ST_OFF);
   assign issue_en     = (state_q == ST_START) || (state_q == ST_RUN) ||
-                        ((state_q == ST_STOP) && !settled);
+                        ((state_q == ST_STOP) && !settle_done);
   assign ack_en = (state_q != ST_QUIET);
   assign running = running_q;
   assign safe_active = safe_q;

@@ -11,6 +11,7 @@ module lyr_dvfs_fmax
     input  vcode_t    guard,
     input  vf_table_t vf,
     input  logic      refresh,
+    input  logic      hold,
     output fcode_t    fmax,
     output logic      current
 );
@@ -32,7 +33,10 @@ module lyr_dvfs_fmax
     end
   end
 
-  assign stage1_load = refresh || !stage1_valid_q || (code != code_q) || (guard != guard_q);
+  // Nothing is loaded while the sequencer is off, and the first lookup after
+  // that starts from scratch, because the table may have changed meanwhile.
+  assign stage1_load = !hold && (refresh || !stage1_valid_q || (code != code_q) ||
+                                 (guard != guard_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,7 +47,9 @@ module lyr_dvfs_fmax
       stage1_new_q   <= 1'b0;
     end else begin
       stage1_new_q <= stage1_load;
-      if (stage1_load) begin
+      if (hold) begin
+        stage1_valid_q <= 1'b0;
+      end else if (stage1_load) begin
         fits_q         <= fits;
         code_q         <= code;
         guard_q        <= guard;
@@ -75,6 +81,8 @@ module lyr_dvfs_fmax
       fmax_q         <= '0;
       code2_q        <= '0;
       guard2_q       <= '0;
+      stage2_valid_q <= 1'b0;
+    end else if (hold) begin
       stage2_valid_q <= 1'b0;
     end else if (stage1_new_q) begin
       fmax_q         <= select;

@@ -18,6 +18,7 @@ module lyr_arb_sva
     input logic                         oc_active,
     input fcode_t                       oc_ceiling,
     input fcode_t    [NUM_CLUSTERS-1:0] held,
+    input fcode_t    [NUM_CLUSTERS-1:0] want,
     input logic                         safe_active,
     input fcode_t    [NUM_CLUSTERS-1:0] grant,
     input cut_t      [NUM_CLUSTERS-1:0] cut,
@@ -50,6 +51,7 @@ module lyr_arb_sva
     fcode_t                    top;
     logic                      any_usable;
     fcode_t                    need;
+    fcode_t                    need_held;
     fcode_t                    free_max;
     vcode_t                    compute;
     vcode_t                    uncore;
@@ -65,6 +67,7 @@ module lyr_arb_sva
   logic                      any_usable;
   int                        table_top;
   fcode_t                    need_max;
+  fcode_t                    need_held_max;
   vcode_t                    expect_compute;
   vcode_t                    expect_uncore;
 
@@ -162,6 +165,10 @@ module lyr_arb_sva
       if (int'(expect_grant[c]) > need) need = int'(expect_grant[c]);
       if (int'(held[c]) > need) need = int'(held[c]);
     end
+    need_held_max = fcode_t'(need);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (int'(want[c]) > need) need = int'(want[c]);
+    end
     need_max    = fcode_t'(need);
 
     found       = -1;
@@ -208,6 +215,7 @@ module lyr_arb_sva
     model.top          = fcode_t'(table_top);
     model.any_usable   = any_usable;
     model.need         = need_max;
+    model.need_held    = need_held_max;
     model.free_max     = expect_free_max;
     model.compute      = expect_compute;
     model.uncore       = expect_uncore;
@@ -217,18 +225,52 @@ module lyr_arb_sva
   // Model three cycles back
   // --------------------------------------------------------------------------
   logic [1:0] fill_count;
+  logic       primed;
   logic       filled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_count <= '0;
-    end else if (!filled) begin
+    end else if (!primed) begin
       fill_count <= fill_count + 2'd1;
     end
   end
 
-  assign filled     = (fill_count == 2'(LATENCY));
   assign model_past = $past(model, LATENCY);
+
+  // --------------------------------------------------------------------------
+  // Table settling
+  // --------------------------------------------------------------------------
+  // The arbiter reads the compute table and LL_GUARD_C through a copy, so for
+  // a few cycles after either changes its outputs may mix old and new values.
+  // Value checks pause for SETTLE cycles after such a change.
+  localparam int unsigned SETTLE = 4;
+
+  vf_table_t                        compute_table_q;
+  vcode_t                           guard_q;
+  logic                             table_changed;
+  logic      [$clog2(SETTLE+1)-1:0] settle_count;
+
+  always_ff @(posedge clk) begin
+    compute_table_q <= vf[RAIL_COMPUTE];
+    guard_q         <= arb_cfg.ll_guard[RAIL_COMPUTE];
+  end
+
+  assign table_changed = (vf[RAIL_COMPUTE] != compute_table_q) ||
+                         (arb_cfg.ll_guard[RAIL_COMPUTE] != guard_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_count <= '0;
+    end else if (table_changed) begin
+      settle_count <= ($clog2(SETTLE + 1))'(SETTLE - 1);
+    end else if (settle_count != '0) begin
+      settle_count <= settle_count - 1'b1;
+    end
+  end
+
+  assign primed = (fill_count == 2'(LATENCY));
+  assign filled = primed && !table_changed && (settle_count == '0);
 
   // --------------------------------------------------------------------------
   // Grants
@@ -315,6 +357,12 @@ module lyr_arb_sva
   c_held_raises_target :
   cover property (disable iff (!rst_n) filled && (model_past.need > highest(model_past.grant)));
 
+  c_want_raises_target :
+  cover property (disable iff (!rst_n) filled && (model_past.need > model_past.need_held));
+
+  c_table_settling :
+  cover property (disable iff (!rst_n) primed && table_changed);
+
   c_no_covering_entry :
   cover property (disable iff (!rst_n)
     filled && model_past.any_usable && (model_past.need > model_past.top));
@@ -342,6 +390,7 @@ bind lyr_arb lyr_arb_sva u_arb_sva (
     .oc_active    (telem.oc_active),
     .oc_ceiling   (telem.oc_ceiling),
     .held         (dvfs.fcode_held),
+    .want         (dvfs.fcode_want),
     .safe_active  (dvfs.safe_active),
     .grant        (grant.grant),
     .cut          (grant.cut),

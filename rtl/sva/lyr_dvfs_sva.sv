@@ -22,6 +22,9 @@ module lyr_dvfs_sva
     input vcode_t    [   NUM_RAILS-1:0] vcode_out,
     input logic      [   NUM_RAILS-1:0] rail_busy,
     input logic                         quiet,
+    input logic                         init,
+    input logic                         safe_reached,
+    input logic                         running,
     input logic      [            15:0] drain,
     input vcode_t                       guard,
     input vf_table_t                    vf
@@ -100,6 +103,31 @@ module lyr_dvfs_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       (clk_fault[c] && !freq_req[c]) |=> !freq_req[c])
     else $error("cluster %0d: request issued with a clock fault", c);
+
+    a_ack_completes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (freq_req[c] && freq_ack[c]) |=> (!freq_req[c] && (fcode_ack[c] == $past(
+        freq_code[c]
+    ))))
+    else $error("cluster %0d: acknowledge of %0d not taken", c, $sampled($past(freq_code[c])));
+
+    // Only a faulted channel's own transfer completes during the quiet period
+    a_quiet_codes_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (quiet && !(freq_req[c] && clk_fault[c])) |=> $stable(
+        fcode_ack[c]
+    ))
+    else $error("cluster %0d: FCODE_ACK moved during the quiet period", c);
+
+    a_init_keeps_faulted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (init && clk_fault[c] && !freq_req[c]) |=> $stable(
+        fcode_ack[c]
+    ))
+    else $error("cluster %0d: faulted cluster reset by the enable", c);
+
+    c_quiet_fault_ack :
+    cover property (@(posedge clk) disable iff (!rst_n) quiet && freq_req[c] && freq_ack[c]);
 
     a_quiet_no_request :
     assert property (@(posedge clk) disable iff (!rst_n) (quiet && !freq_req[c]) |=> !freq_req[c])
@@ -189,6 +217,26 @@ module lyr_dvfs_sva
   end
 
   // --------------------------------------------------------------------------
+  // Start-up
+  // --------------------------------------------------------------------------
+  // RUNNING follows eight consecutive cycles at the safe point
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  logic [SETTLE_CYCLES-1:0] reached_history_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reached_history_q <= '0;
+    end else begin
+      reached_history_q <= {reached_history_q[SETTLE_CYCLES-2:0], safe_reached};
+    end
+  end
+
+  a_running_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(running) |-> (&reached_history_q))
+  else $error("RUNNING set without %0d cycles at the safe point", SETTLE_CYCLES);
+
+  // --------------------------------------------------------------------------
   // Compute lowering
   // --------------------------------------------------------------------------
   a_lower_fits_held :
@@ -224,6 +272,9 @@ bind lyr_dvfs lyr_dvfs_sva u_dvfs_sva (
     .vcode_out    (vcode_out),
     .rail_busy    (rail_busy),
     .quiet        (quiet),
+    .init         (init_active),
+    .safe_reached (safe_reached),
+    .running      (running),
     .drain        (cfg.dvfs_cfg.reg_drain),
     .guard        (guard_c),
     .vf           (cfg.vf[RAIL_COMPUTE])
