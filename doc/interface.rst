@@ -965,9 +965,11 @@ The effective code of a request for q is:
 After the acknowledge of a relock, V becomes q and known. After any
 acknowledge of a request with q ≥ 128, V becomes q and known.
 
-The goal T of a channel is its grant G, or G − 1 when the effective code of G
-is above the ``fcode`` of the highest usable compute entry (the table top with
-an unknown VCO code, for example). A channel with no fault and an idle
+The goal T of a channel is its grant G, or G − 1 when G is not 0 and the
+effective code of G is above the ``fcode`` of the highest usable compute entry
+(the table top with an unknown VCO code, for example). Every channel forms its
+wanted code, faulted and busy ones included. The table-top lookup follows an
+LL_GUARD_C commit two cycles later. A channel with no fault and an idle
 handshake compares T with F:
 
 - T < F (decrease): requested at once. A hop is used when V is known and the
@@ -1023,12 +1025,13 @@ whose own request is still high: it takes its acknowledge, because this
 controller started that transfer and the generator holds ``freq_ack`` until
 the request falls. STATUS.QUIET is set meanwhile.
 
-After 8 more cycles it counts every cluster without a clock fault at the top
+Once the table-top lookup has been current for 8 consecutive cycles, it
+counts every cluster without a clock fault at the top
 compute ``fcode`` with an unknown VCO code, and every rail at code 0, and
 enters the safe point (start-up). A faulted cluster keeps its codes. Once
-every cluster without a clock fault has acknowledged SAFE.FCODE and every rail
-without a final fault has acknowledged its target, STATUS.RUNNING is set and
-the sequencer follows the arbiter.
+every cluster without a clock fault rests at its goal for SAFE.FCODE and every
+rail without a final fault has acknowledged its target, STATUS.RUNNING is set
+and the sequencer follows the arbiter.
 
 STATUS.SAFE is set from reset, while disabled, during the quiet period and at
 start-up, and the sequencer applies SAFE.FCODE to the grants itself in that
