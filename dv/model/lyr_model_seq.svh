@@ -157,18 +157,29 @@ class arb_model;
     return (clipped > cfg.safe_fcode) ? clipped : cfg.safe_fcode;
   endfunction
 
-  // Grants for the present requests and ceilings; held codes come from the
-  // sequencer and only move the compute target
+  // Grants for the present requests and ceilings; held and wanted codes come
+  // from the sequencer and only move the compute target
+  // Without wanted codes, for the grants alone
   function arb_result_t evaluate(int request[8], int limit_ceiling, int therm_ceiling[8],
                                  int oc_ceiling, bit oc_active, bit trip, bit safe_active,
                                  int held[8]);
+    int none[8];
+    foreach (none[c]) none[c] = 0;
+    return evaluate_wanted(
+        request, limit_ceiling, therm_ceiling, oc_ceiling, oc_active, trip, safe_active, held, none
+    );
+  endfunction
+
+  function arb_result_t evaluate_wanted(int request[8], int limit_ceiling, int therm_ceiling[8],
+                                        int oc_ceiling, bit oc_active, bit trip, bit safe_active,
+                                        int held[8], int want[8]);
     arb_result_t result;
     int          top;
     int          highest;
     bit          usable;
-    top     = cfg.table_top();
-    usable  = cfg.any_usable();
-    highest = 0;
+    top              = cfg.table_top();
+    usable           = cfg.any_usable();
+    highest          = 0;
     result.grant_max = cfg.safe_fcode;
     for (int c = 0; c < 8; c++) begin
       int mode_request;
@@ -195,6 +206,7 @@ class arb_model;
       end
       if (grant > highest) highest = grant;
       if (held[c] > highest) highest = held[c];
+      if (want[c] > highest) highest = want[c];
     end
     result.target[0] = usable ? cfg.compute_code_for(highest) : 255;
     if (safe_active && cfg.safe_vcode[0] > result.target[0]) result.target[0] = cfg.safe_vcode[0];
@@ -203,14 +215,14 @@ class arb_model;
   endfunction
 
   // Fixed mode with no ceiling active
-  function arb_result_t fixed_point(int held[8], bit safe_active);
+  function arb_result_t fixed_point(int held[8], int want[8], bit safe_active);
     int none[8];
     int open_ceiling[8];
     for (int c = 0; c < 8; c++) begin
       none[c]         = 255;
       open_ceiling[c] = 255;
     end
-    return evaluate(none, 255, open_ceiling, 255, 1'b0, 1'b0, safe_active, held);
+    return evaluate_wanted(none, 255, open_ceiling, 255, 1'b0, 1'b0, safe_active, held, want);
   endfunction
 endclass
 
@@ -247,36 +259,36 @@ class seq_model;
   seq_config       cfg;
 
   // Rails
-  int              acked         [2];
-  int              outstanding   [2];
-  int              in_flight_code[2];
-  bit              in_flight     [2];
-  int              retry_count   [2];
-  longint          issue_cycle   [2];
-  longint          drain_start   [2];
-  longint          timeout_len   [2];
-  bit              issued_in_safe[2];
-  bit              final_fault   [2];
-  bit              retry_late    [2];
+  int              acked            [2];
+  int              outstanding      [2];
+  int              in_flight_code   [2];
+  bit              in_flight        [2];
+  int              retry_count      [2];
+  longint          issue_cycle      [2];
+  longint          drain_start      [2];
+  longint          timeout_len      [2];
+  bit              issued_in_safe   [2];
+  bit              final_fault      [2];
+  bit              retry_late       [2];
 
   // Clusters
-  int              freq_acked    [8];
-  int              effective     [8];
-  int              vco           [8];
-  bit              vco_known     [8];
-  bit              requesting    [8];
-  int              request_code  [8];
-  int              request_eff   [8];
-  bit              hop_request   [8];
-  bit              hop_chosen    [8];
-  int              hop_grant     [8];
-  bit              after_hop     [8];
-  bit              after_hop_loose[8];
-  longint          request_cycle [8];
-  bit              fault         [8];
-  bit              fault_unsure  [8];
-  bit              clear_armed   [8];
-  longint          fault_settle  [8];
+  int              freq_acked       [8];
+  int              effective        [8];
+  int              vco              [8];
+  bit              vco_known        [8];
+  bit              requesting       [8];
+  int              request_code     [8];
+  int              request_eff      [8];
+  bit              hop_request      [8];
+  bit              hop_chosen       [8];
+  int              hop_grant        [8];
+  bit              after_hop        [8];
+  bit              after_hop_loose  [8];
+  longint          request_cycle    [8];
+  bit              fault            [8];
+  bit              fault_unsure     [8];
+  bit              clear_armed      [8];
+  longint          fault_settle     [8];
 
   // Controller, for testbenches that see the sequencer state
   ctrl_phase_e     phase;
@@ -286,14 +298,15 @@ class seq_model;
   bit              retry_safe;
   longint          last_freq_ack;
   bit              safe_now;
+  longint          last_abandon;
   bit              phase_known;
   bit              late_noted;
   int              safe_mismatch;
   int              partial_mismatch;
 
-  seq_transition_t history       [$];
-  string           errors        [$];
-  int              timing_slack       = 4;
+  seq_transition_t history          [$];
+  string           errors           [$];
+  int              timing_slack          = 4;
 
   function new(seq_config cfg);
     this.cfg = cfg;
@@ -312,30 +325,31 @@ class seq_model;
       final_fault[r] = 0;
     end
     for (int c = 0; c < 8; c++) begin
-      freq_acked[c]   = 'h10;
-      effective[c]    = 'h10;
-      vco[c]          = 0;
-      vco_known[c]    = 0;
-      requesting[c]   = 0;
-      hop_request[c]  = 0;
-      hop_chosen[c]   = 0;
-      after_hop[c]    = 0;
+      freq_acked[c]      = 'h10;
+      effective[c]       = 'h10;
+      vco[c]             = 0;
+      vco_known[c]       = 0;
+      requesting[c]      = 0;
+      hop_request[c]     = 0;
+      hop_chosen[c]      = 0;
+      after_hop[c]       = 0;
       after_hop_loose[c] = 0;
-      hop_grant[c]    = 0;
-      fault[c]        = 0;
-      fault_unsure[c] = 0;
-      clear_armed[c]  = 0;
-      fault_settle[c] = 0;
+      hop_grant[c]       = 0;
+      fault[c]           = 0;
+      fault_unsure[c]    = 0;
+      clear_armed[c]     = 0;
+      fault_settle[c]    = 0;
     end
-    phase         = CTRL_OFF;
-    phase_cycle   = 0;
-    reached       = 0;
-    reached_cycle = 0;
-    retry_safe    = 0;
-    last_freq_ack = 0;
-    safe_now      = 1;
-    late_noted    = 0;
-    phase_known   = 0;
+    phase            = CTRL_OFF;
+    phase_cycle      = 0;
+    reached          = 0;
+    reached_cycle    = 0;
+    retry_safe       = 0;
+    last_freq_ack    = 0;
+    safe_now         = 1;
+    late_noted       = 0;
+    phase_known      = 0;
+    last_abandon     = -100;
     safe_mismatch    = 0;
     partial_mismatch = 0;
   endfunction
@@ -360,14 +374,14 @@ class seq_model;
     end
     for (int c = 0; c < 8; c++) begin
       if (!fault[c]) begin
-        freq_acked[c]  = top;
-        effective[c]   = top;
-        vco[c]         = 0;
-        vco_known[c]   = 0;
-        requesting[c]  = 0;
-        hop_request[c] = 0;
-        hop_chosen[c]  = 0;
-        after_hop[c]   = 0;
+        freq_acked[c]      = top;
+        effective[c]       = top;
+        vco[c]             = 0;
+        vco_known[c]       = 0;
+        requesting[c]      = 0;
+        hop_request[c]     = 0;
+        hop_chosen[c]      = 0;
+        after_hop[c]       = 0;
         after_hop_loose[c] = 0;
       end
     end
@@ -402,17 +416,29 @@ class seq_model;
     return (code >= 128) ? code : code + 1;
   endfunction
 
-  // A decrease hops unless it follows a hop, which must relock
-  function bit will_hop(int c, int grant, bit urgent, bit hop_ok);
-    return vco_known[c] && !after_hop[c] && (hop_ok || (urgent && 2 * grant <= vco[c]));
+  // Goal of a channel for a grant: one code lower when the grant itself would
+  // run above the table top
+  function int goal(int c, int grant);
+    return (effective_code(c, grant) > cfg.table_top()) ? grant - 1 : grant;
+  endfunction
+
+  // Effective code of a request for the goal, which the compute target covers
+  function int wanted(int c, int grant);
+    return effective_code(c, goal(c, grant));
+  endfunction
+
+  // A decrease to goal hops unless it follows a hop, which must relock
+  function bit will_hop(int c, int target, bit urgent, bit hop_ok);
+    return vco_known[c] && !after_hop[c] && (hop_ok || (urgent && 2 * target <= vco[c]));
   endfunction
 
   // Code requested for a grant, or -1 when the grant asks for no request
   function int expected_request(int c, int grant, bit urgent, bit hop_ok);
-    if (grant == freq_acked[c]) return -1;
-    if (grant > freq_acked[c] || !will_hop(c, grant, urgent, hop_ok)) return grant;
+    int target = goal(c, grant);
+    if (target == freq_acked[c]) return -1;
+    if (target > freq_acked[c] || !will_hop(c, target, urgent, hop_ok)) return target;
     for (int k = 1; k <= 3; k++) begin
-      if (((vco[c] + (1 << k) - 1) >> k) <= grant) return vco[c] >> k;
+      if (((vco[c] + (1 << k) - 1) >> k) <= target) return vco[c] >> k;
     end
     return vco[c] >> 3;
   endfunction
@@ -446,7 +472,9 @@ class seq_model;
     drain_start[r] = issue_cycle[r] + timeout_len[r] + 2;
     if (issued_in_safe[r]) final_fault[r] = 1;
     else retry_safe = 1;
-    history.push_back('{kind: SEQ_REG_ABANDON, cycle: cycle, index: r, code: in_flight_code[r]});
+    last_abandon = cycle;
+    history.push_back('{kind: SEQ_REG_ABANDON, cycle: cycle, index: r, code: in_flight_code[r]
+                      });
   endfunction
 
   function void on_reg_cmd(int r, int code, longint cycle);
@@ -557,8 +585,8 @@ class seq_model;
     eff = effective_code(c, code);
     if (code == 0) fail($sformatf("cluster %0d requested code 0", c));
     if (phase_known && (phase == CTRL_QUIET || phase == CTRL_OFF)) begin
-      fail($sformatf("cluster %0d requested code %0d while the controller is %s", c, code,
-                     phase.name()));
+      fail($sformatf(
+           "cluster %0d requested code %0d while the controller is %s", c, code, phase.name()));
     end
     if (fault[c] && !fault_unsure[c]) begin
       fail($sformatf("cluster %0d requested code %0d while its clock fault is set", c, code));
@@ -627,10 +655,13 @@ class seq_model;
       if (requesting[c] && !fault[c] && cycle >= request_cycle[c] + fault_latest(c)) begin
         fault[c]        = 1;
         fault_settle[c] = cycle;
-        history.push_back('{kind: SEQ_CLK_FAULT, cycle: cycle, index: c, code: request_code[c]});
+        history.push_back('{kind: SEQ_CLK_FAULT, cycle: cycle, index: c, code: request_code[c]
+                          });
       end
       if (requesting[c] && !fault[c] && ack[c] === 1'b1 &&
-          cycle >= request_cycle[c] + fault_earliest(c)) begin
+          cycle >= request_cycle[c] + fault_earliest(
+              c
+          )) begin
         fault[c]        = 1;
         fault_unsure[c] = 1;
       end
@@ -655,18 +686,21 @@ class seq_model;
   // --------------------------------------------------------------------------
   function void check_settled(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != expected.grant[c])) begin
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
         fail($sformatf(
-             "cluster %0d settled at %0d%s, grant %0d",
+             "cluster %0d settled at %0d%s, grant %0d, goal %0d",
              c,
              freq_acked[c],
              requesting[c] ? " with a request open" : "",
-             expected.grant[c]
+             expected.grant[c],
+             goal(
+                 c, expected.grant[c]
+             )
              ));
       end
     end
     for (int r = 0; r < 2; r++) begin
-      if (in_flight[r] || acked[r] != expected.target[r]) begin
+      if (!final_fault[r] && (in_flight[r] || acked[r] != expected.target[r])) begin
         fail($sformatf(
              "rail %0d settled at %0d%s, target %0d",
              r,
@@ -681,10 +715,12 @@ class seq_model;
   // Every cluster and rail at its expected code with nothing open
   function bit converged(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != expected.grant[c])) return 0;
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
+        return 0;
+      end
     end
     for (int r = 0; r < 2; r++) begin
-      if (in_flight[r] || acked[r] != expected.target[r]) return 0;
+      if (!final_fault[r] && (in_flight[r] || acked[r] != expected.target[r])) return 0;
     end
     return 1;
   endfunction
@@ -730,9 +766,10 @@ class seq_model;
   // a window, after checking that the edge falls inside it. Level outputs are
   // compared through a filter of timing_slack cycles.
   function void on_controller_cycle(longint cycle, bit enable, bit safe_req, int target[2],
-                                    bit quiet_out, bit safe_out, bit running_out,
-                                    bit partial_out, bit any_fault);
+                                    bit quiet_out, bit safe_out, bit running_out, bit partial_out,
+                                    bit any_fault);
     bit at_point;
+    bit abandon_recent;
     int slack = timing_slack;
     int safe_expected;
 
@@ -754,16 +791,19 @@ class seq_model;
           enter(CTRL_STOP, cycle);
         end else if (!quiet_out && cycle > phase_cycle + slack) begin
           if (cycle < phase_cycle + cfg.quiet_cycles() + 1) begin
-            fail($sformatf("quiet period ended after %0d cycles, %0d expected",
-                           cycle - phase_cycle, cfg.quiet_cycles()));
+            fail($sformatf(
+                 "quiet period ended after %0d cycles, %0d expected",
+                 cycle - phase_cycle,
+                 cfg.quiet_cycles()
+                 ));
           end
           enter(CTRL_START, cycle);
           start_up();
         end else if (!late_noted && cycle >= phase_cycle + cfg.quiet_cycles() + 16 + slack &&
                      last_freq_ack + slack < cycle) begin
           late_noted = 1;
-          fail($sformatf("quiet period still running %0d cycles after the enable",
-                         cycle - phase_cycle));
+          fail($sformatf(
+               "quiet period still running %0d cycles after the enable", cycle - phase_cycle));
         end
       end
 
@@ -772,17 +812,22 @@ class seq_model;
         if (!enable) begin
           enter(CTRL_STOP, cycle);
         end else if (running_out) begin
-          if (!reached) begin
+          // A final fault is taken by the model at the end of its window, so
+          // the design may reach the safe point up to that window earlier
+          abandon_recent = abandon_open(cycle) || cycle < last_abandon + 32;
+          if (!abandon_recent && !reached) begin
             fail("RUNNING set before the start-up safe point was reached");
-          end else if (cycle < reached_cycle + 8 - 2) begin
-            fail($sformatf("RUNNING set %0d cycles after the start-up safe point was reached",
-                           cycle - reached_cycle));
+          end else if (!abandon_recent && cycle < reached_cycle + 8 - 2) begin
+            fail($sformatf(
+                 "RUNNING set %0d cycles after the start-up safe point was reached",
+                 cycle - reached_cycle
+                 ));
           end
           enter(CTRL_RUN, cycle);
         end else if (!late_noted && reached && cycle >= reached_cycle + 8 + 2 * slack) begin
           late_noted = 1;
-          fail($sformatf("RUNNING not set %0d cycles after the start-up safe point",
-                         cycle - reached_cycle));
+          fail($sformatf(
+               "RUNNING not set %0d cycles after the start-up safe point", cycle - reached_cycle));
         end
       end
 
@@ -828,15 +873,24 @@ class seq_model;
     if (safe_expected >= 0 && safe_out != safe_expected[0]) safe_mismatch++;
     else safe_mismatch = 0;
     if (safe_mismatch == slack + 1) begin
-      fail($sformatf("safe point %0s in phase %s (safe request %0b, retries exhausted %0b)",
-                     safe_out ? "active" : "inactive", phase.name(), safe_req, retry_safe));
+      fail($sformatf(
+           "safe point %0s in phase %s (safe request %0b, retries exhausted %0b)",
+           safe_out ? "active" : "inactive",
+           phase.name(),
+           safe_req,
+           retry_safe
+           ));
     end
 
     if (partial_out != (safe_out && any_fault)) partial_mismatch++;
     else partial_mismatch = 0;
     if (partial_mismatch == slack + 1) begin
-      fail($sformatf("PARTIAL_SAFE %0b with safe point %0b and clock faults %0b", partial_out,
-                     safe_out, any_fault));
+      fail($sformatf(
+           "PARTIAL_SAFE %0b with safe point %0b and clock faults %0b",
+           partial_out,
+           safe_out,
+           any_fault
+           ));
     end
   endfunction
 endclass

@@ -29,47 +29,27 @@ module lyr_plant_invariants
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  logic   [15:0] table_compute              [  VF_ENTRIES];
+  // Every store starts from its declaration, with no initial block, so that a
+  // set_tables call from another module at time 0 is never overwritten.
+  logic   [15:0] table_compute              [  VF_ENTRIES] = '{default: '0};
   bit            tables_set = 1'b0;
 
   longint        cycle = 0;
-  real           last_ghz                   [NUM_CLUSTERS];
-  bit            table_reported             [NUM_CLUSTERS];
-  bit            rise_reported              [NUM_CLUSTERS];
-  int            table_violations           [NUM_CLUSTERS];
-  int            rise_violations            [NUM_CLUSTERS];
-  int            order_violations;
-  int            drain_violations;
-  int            error_count;
+  real           last_ghz                   [NUM_CLUSTERS] = '{default: 0.0};
+  bit            table_reported             [NUM_CLUSTERS] = '{default: 1'b0};
+  bit            rise_reported              [NUM_CLUSTERS] = '{default: 1'b0};
+  int            table_violations           [NUM_CLUSTERS] = '{default: 0};
+  int            rise_violations            [NUM_CLUSTERS] = '{default: 0};
+  int            order_violations = 0;
+  int            drain_violations = 0;
+  int            error_count = 0;
 
-  int            outstanding                [   NUM_RAILS];
-  int            last_issue_code            [   NUM_RAILS];
-  longint        last_issue_cycle           [   NUM_RAILS];
-  longint        last_ack_cycle             [   NUM_RAILS];
-  int            issue_count                [   NUM_RAILS];
-  int            ack_count                  [   NUM_RAILS];
-
-  initial begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      last_ghz[c]         = 0.0;
-      table_reported[c]   = 1'b0;
-      rise_reported[c]    = 1'b0;
-      table_violations[c] = 0;
-      rise_violations[c]  = 0;
-    end
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      outstanding[r]      = 0;
-      last_issue_code[r]  = -1;
-      last_issue_cycle[r] = 0;
-      last_ack_cycle[r]   = 0;
-      issue_count[r]      = 0;
-      ack_count[r]        = 0;
-    end
-    for (int i = 0; i < VF_ENTRIES; i++) table_compute[i] = '0;
-    order_violations = 0;
-    drain_violations = 0;
-    error_count      = 0;
-  end
+  int            outstanding                [   NUM_RAILS] = '{default: 0};
+  int            last_issue_code            [   NUM_RAILS] = '{default: -1};
+  longint        last_issue_cycle           [   NUM_RAILS] = '{default: 0};
+  longint        last_ack_cycle             [   NUM_RAILS] = '{default: 0};
+  int            issue_count                [   NUM_RAILS] = '{default: 0};
+  int            ack_count                  [   NUM_RAILS] = '{default: 0};
 
   // --------------------------------------------------------------------------
   // Test controls

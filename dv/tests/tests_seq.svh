@@ -205,10 +205,18 @@ task automatic seq_wait_settled(input longint                  limit_cycles = SE
   if (calm < 2000) error($sformatf("no settled state within %0d cycles", limit_cycles));
 endtask
 
+// Grants first, then the target with the codes the clusters want for them
 function automatic arb_result_t seq_expected(input bit safe_active);
-  int held [NUM_CLUSTERS];
-  for (int c = 0; c < NUM_CLUSTERS; c++) held[c] = seq_ref.held(c);
-  return seq_arb.fixed_point(held, safe_active);
+  int          held [NUM_CLUSTERS];
+  int          want [NUM_CLUSTERS];
+  arb_result_t grants;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    held[c] = seq_ref.held(c);
+    want[c] = 0;
+  end
+  grants = seq_arb.fixed_point(held, want, safe_active);
+  for (int c = 0; c < NUM_CLUSTERS; c++) want[c] = seq_ref.wanted(c, grants.grant[c]);
+  return seq_arb.fixed_point(held, want, safe_active);
 endfunction
 
 task automatic seq_clock_faults(output bit faults[NUM_CLUSTERS]);
@@ -230,7 +238,8 @@ task automatic seq_check_settled(input string where, input bit safe_active = 1'b
   apb_read_ok(ADDR_FCODE_ACK0, acks[0]);
   apb_read_ok(ADDR_FCODE_ACK1, acks[1]);
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != expected.grant[c]) begin
+    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != seq_ref.goal(c, expected.grant[c]))
+    begin
       error($sformatf("%s: FCODE_ACK of cluster %0d is %0d, expected %0d", where, c,
                       acks[c / 4][8 * (c % 4) +: 8], expected.grant[c]));
     end

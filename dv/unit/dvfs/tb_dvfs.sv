@@ -178,15 +178,15 @@ module tb_dvfs;
   seq_model    seq;
 
   // Stimulus seen by the grant driver
-  int          request    [NUM_CLUSTERS];
-  int          ceiling    [NUM_CLUSTERS];
+  int          request       [NUM_CLUSTERS];
+  int          ceiling       [NUM_CLUSTERS];
   int          oc_ceiling;
   bit          oc_active;
   bit          trip;
   int          forced_target;
 
   arb_result_t grant_now;
-  arb_result_t grant_pipe [           3];
+  arb_result_t grant_pipe    [           3];
 
   function automatic void push_config();
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -219,12 +219,14 @@ module tb_dvfs;
   // Grants follow the model's own safe state, never the design's
   function automatic void evaluate_grants();
     int held[NUM_CLUSTERS];
+    int want[NUM_CLUSTERS];
     int limit_free[NUM_CLUSTERS];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       held[c]       = int'(dvfs_bus.fcode_held[c]);
+      want[c]       = int'(dvfs_bus.fcode_want[c]);
       limit_free[c] = request[c];
     end
-    grant_now = arb.evaluate(
+    grant_now = arb.evaluate_wanted(
         limit_free,
         255,
         ceiling,
@@ -232,7 +234,8 @@ module tb_dvfs;
         oc_active,
         trip,
         seq.safe_now,
-        held
+        held,
+        want
     );
     if (forced_target >= 0) grant_now.target[RAIL_COMPUTE] = forced_target;
   endfunction
@@ -260,14 +263,18 @@ module tb_dvfs;
   localparam int GRANT_HISTORY = 6;
 
   logic   [NUM_CLUSTERS-1:0] req_seen;
-  fcode_t [NUM_CLUSTERS-1:0] grant_seen  [GRANT_HISTORY];
-  cut_t   [NUM_CLUSTERS-1:0] cut_seen    [GRANT_HISTORY];
-  int                        fault_mismatch[NUM_CLUSTERS];
+  fcode_t [NUM_CLUSTERS-1:0] grant_seen    [GRANT_HISTORY];
+  cut_t   [NUM_CLUSTERS-1:0] cut_seen      [GRANT_HISTORY];
+  int                        fault_mismatch[ NUM_CLUSTERS];
+  int                        decrease_wait [ NUM_CLUSTERS];
+  int                        want_mismatch [ NUM_CLUSTERS];
+  int                        raise_wait    [    NUM_RAILS];
 
   // A request must be the one its grant asks for, for a grant of the last
   // few cycles, because an increase also waits for the table lookup
   task automatic check_request(input int c, input int code);
     int    grant_value;
+    int    goal_value;
     int    expected;
     bit    urgent;
     bit    hop_ok;
@@ -280,28 +287,101 @@ module tb_dvfs;
       hop_ok      = cut_seen[i][c].hop_ok;
       // The sequencer may apply the safe code ahead of the arbiter
       if (seq.phase != CTRL_RUN || seq.safe_now) grant_value = cfg.safe_fcode;
-      expected = seq.expected_request(c, grant_value, urgent, hop_ok);
+      goal_value = seq.goal(c, grant_value);
+      expected   = seq.expected_request(c, grant_value, urgent, hop_ok);
       if (expected == code) begin
         matched = 1'b1;
-        hop = (grant_value < seq.freq_acked[c]) && seq.will_hop(c, grant_value, urgent, hop_ok);
-      end else if (seq.after_hop_loose[c] && grant_value == code) begin
+        hop = (goal_value < seq.freq_acked[c]) && seq.will_hop(c, goal_value, urgent, hop_ok);
+      end else if (seq.after_hop_loose[c] && goal_value == code) begin
         matched = 1'b1;
       end
       seen = {seen, $sformatf(" %0d", grant_value)};
     end
     if (!matched) begin
-      error($sformatf("cluster %0d requested %0d from %0d (VCO %0d%s), grants seen%s", c, code,
-                      seq.freq_acked[c], seq.vco[c], seq.vco_known[c] ? "" : " unknown", seen));
+      error($sformatf(
+            "cluster %0d requested %0d from %0d (VCO %0d%s), grants seen%s",
+            c,
+            code,
+            seq.freq_acked[c],
+            seq.vco[c],
+            seq.vco_known[c] ? "" : " unknown",
+            seen
+            ));
     end
     seq.on_freq_req(c, code, cycle);
-    seq.hop_chosen[c]  = hop;
-    seq.hop_grant[c]   = hop ? grant_value : 0;
+    seq.hop_chosen[c] = hop;
+    seq.hop_grant[c]  = hop ? goal_value : 0;
+  endtask
+
+  // A decrease is requested, and a raise issued, one cycle after the
+  // sequencer sees it; two more cycles are allowed for the input registers
+  localparam int ISSUE_SLACK = 3;
+  localparam int PHASE_SETTLE = 16;
+  localparam int WANT_SLACK = 6;
+
+  task automatic check_latency();
+    if (cycle < seq.phase_cycle + PHASE_SETTLE) return;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      int grant_value = (seq.phase == CTRL_RUN && !seq.safe_now) ? int'(grant_seen[0][c])
+                                                                 : cfg.safe_fcode;
+
+      // Wanted code reported to the arbiter
+      if (!seq.fault[c] && int'(dvfs_bus.fcode_want[c]) != seq.wanted(c, grant_value)) begin
+        want_mismatch[c]++;
+      end else begin
+        want_mismatch[c] = 0;
+      end
+      if (want_mismatch[c] == WANT_SLACK + 1) begin
+        error($sformatf(
+              "cluster %0d wanted code %0d, expected %0d for grant %0d",
+              c,
+              dvfs_bus.fcode_want[c],
+              seq.wanted(
+                  c, grant_value
+              ),
+              grant_value
+              ));
+      end
+
+      if (seq.phase inside {CTRL_START, CTRL_RUN, CTRL_STOP} && !seq.requesting[c] &&
+          !seq.fault[c] && !freq_req[c] && !freq_ack[c] &&
+          seq.goal(
+              c, grant_value
+          ) < seq.freq_acked[c]) begin
+        decrease_wait[c]++;
+      end else begin
+        decrease_wait[c] = 0;
+      end
+      if (decrease_wait[c] == ISSUE_SLACK + 1) begin
+        error(
+            $sformatf(
+            "cluster %0d decrease to %0d from %0d not requested", c, grant_value, seq.freq_acked[c]
+            ));
+      end
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (seq.phase inside {CTRL_START, CTRL_RUN, CTRL_STOP} && !seq.in_flight[r] &&
+          seq.outstanding[r] == 0 && !seq.final_fault[r] &&
+          int'(grant_bus.rail_target[r]) > seq.acked[r]) begin
+        raise_wait[r]++;
+      end else begin
+        raise_wait[r] = 0;
+      end
+      if (raise_wait[r] == ISSUE_SLACK + 1) begin
+        error($sformatf(
+              "rail %0d raise to %0d from %0d not issued", r, grant_bus.rail_target[r], seq.acked[r]
+              ));
+      end
+    end
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_seen <= '0;
       foreach (fault_mismatch[c]) fault_mismatch[c] = 0;
+      foreach (decrease_wait[c]) decrease_wait[c] = 0;
+      foreach (want_mismatch[c]) want_mismatch[c] = 0;
+      foreach (raise_wait[r]) raise_wait[r] = 0;
     end else begin
       seq.on_controller_cycle(cycle, cfg_bus.enable, cfg_bus.safe_req, grant_now.target,
                               dvfs_bus.quiet, dvfs_bus.safe_active, dvfs_bus.running,
@@ -324,10 +404,15 @@ module tb_dvfs;
           fault_mismatch[c] = 0;
         end
         if (fault_mismatch[c] == seq.timing_slack + 1) begin
-          error($sformatf("clock fault of cluster %0d is %0b, expected %0b", c,
-                          dvfs_bus.clk_fault[c], expected_fault[0]));
+          error($sformatf(
+                "clock fault of cluster %0d is %0b, expected %0b",
+                c,
+                dvfs_bus.clk_fault[c],
+                expected_fault[0]
+                ));
         end
       end
+      check_latency();
       req_seen <= freq_req;
       while (seq.errors.size() > 0) error(seq.errors.pop_front());
     end
@@ -413,33 +498,36 @@ module tb_dvfs;
 
   // Wait until the model reaches the expected codes and nothing moves for a while
   task automatic wait_settled(input int limit_cycles);
-    bit faults[NUM_CLUSTERS];
-    int calm = 0;
-    int waited = 0;
+    logic [NUM_CLUSTERS-1:0] faulted;
+    int                      calm = 0;
+    int                      waited = 0;
     while (calm < 64 && waited < limit_cycles) begin
       @(posedge clk);
       waited++;
-      for (int c = 0; c < NUM_CLUSTERS; c++) faults[c] = dvfs_bus.clk_fault[c];
+      for (int c = 0; c < NUM_CLUSTERS; c++) faulted[c] = seq.fault[c];
       evaluate_grants();
-      if (seq.converged(
-              grant_now, faults
-          ) && (freq_req & ~dvfs_bus.clk_fault) == '0 && dvfs_bus.rail_busy == '0) begin
-        calm++;
-      end else begin
-        calm = 0;
-      end
+      if (seq.converged(grant_now, seq.fault) && (freq_req & ~faulted) == '0) calm++;
+      else calm = 0;
     end
     if (calm < 64) error($sformatf("no settled state within %0d cycles", limit_cycles));
   endtask
 
+  // Model against the grants, then the status the unit reports against both
   task automatic check_settled(input string where);
-    bit faults[NUM_CLUSTERS];
     int errors_before = seq.errors.size();
-    for (int c = 0; c < NUM_CLUSTERS; c++) faults[c] = dvfs_bus.clk_fault[c];
     evaluate_grants();
-    seq.check_settled(grant_now, faults);
+    seq.check_settled(grant_now, seq.fault);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (!faults[c] && int'(dvfs_bus.fcode_ack[c]) != grant_now.grant[c]) begin
+      if (dvfs_bus.clk_fault[c] !== seq.fault[c]) begin
+        error($sformatf(
+              "%s: clock fault of cluster %0d is %0b, expected %0b",
+              where,
+              c,
+              dvfs_bus.clk_fault[c],
+              seq.fault[c]
+              ));
+      end
+      if (!seq.fault[c] && int'(dvfs_bus.fcode_ack[c]) != seq.goal(c, grant_now.grant[c])) begin
         error($sformatf(
               "%s: FCODE_ACK of cluster %0d is %0d, grant %0d",
               where,
@@ -450,7 +538,16 @@ module tb_dvfs;
       end
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      if (dvfs_bus.reg_fault[r] == 1'b0 && int'(dvfs_bus.vcode_ack[r]) != grant_now.target[r]) begin
+      if (dvfs_bus.reg_fault[r] !== seq.final_fault[r]) begin
+        error($sformatf(
+              "%s: final fault of rail %0d is %0b, expected %0b",
+              where,
+              r,
+              dvfs_bus.reg_fault[r],
+              seq.final_fault[r]
+              ));
+      end
+      if (!seq.final_fault[r] && int'(dvfs_bus.vcode_ack[r]) != grant_now.target[r]) begin
         error($sformatf(
               "%s: rail %0d acknowledged %0d, target %0d",
               where,
@@ -460,7 +557,11 @@ module tb_dvfs;
               ));
       end
     end
-    if (seq.errors.size() > errors_before) $display("%0t settled check at %s", $time, where);
+    if (seq.errors.size() > errors_before) begin
+      $display("%0t settled check at %s: phase %s safe %0b, rails acked %0d %0d target %0d %0d",
+               $time, where, seq.phase.name(), seq.safe_now, seq.acked[0], seq.acked[1],
+               grant_now.target[0], grant_now.target[1]);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -473,16 +574,16 @@ module tb_dvfs;
   // --------------------------------------------------------------------------
   initial begin
     int max_cycles;
-    cycle       = 0;
-    error_count = 0;
-    rst_n       = 1'b0;
-    oc_ceiling  = 255;
-    oc_active   = 1'b0;
-    trip        = 1'b0;
+    cycle         = 0;
+    error_count   = 0;
+    rst_n         = 1'b0;
+    oc_ceiling    = 255;
+    oc_active     = 1'b0;
+    trip          = 1'b0;
     forced_target = -1;
-    cfg         = new();
-    arb         = new(cfg);
-    seq         = new(cfg);
+    cfg           = new();
+    arb           = new(cfg);
+    seq           = new(cfg);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       request[c]      = 255;
       ceiling[c]      = 255;

@@ -165,8 +165,9 @@ task automatic test_lower_waits_held();
   clock_lock[7] = 30_000;
   set_fixed_all(60);
   wait_cycles(4000);
-  if (seq.acked[RAIL_COMPUTE] <= low_code || seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) != issues_before)
-  begin
+  if (seq.acked[RAIL_COMPUTE] <= low_code || seq.count(
+          SEQ_REG_ISSUE, RAIL_COMPUTE
+      ) != issues_before) begin
     error("compute rail lowered while cluster 7 relocks");
   end
   if (!seq.requesting[7]) error("cluster 7 is not relocking");
@@ -182,18 +183,20 @@ task automatic test_lower_waits_held();
     end
   end
   ack_cycle = cycle;
-  while (seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before && cycle < ack_cycle + 2000) begin
+  while (seq.count(
+      SEQ_REG_ISSUE, RAIL_COMPUTE
+  ) == issues_before && cycle < ack_cycle + 2000) begin
     @(posedge clk);
   end
   lower_cycle = seq.issue_cycle[RAIL_COMPUTE];
   if (seq.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before) begin
     error("no compute lowering after cluster 7 came down");
   end else if (seq.in_flight_code[RAIL_COMPUTE] != low_code) begin
-    error($sformatf("compute rail commanded to %0d, target %0d", seq.in_flight_code[RAIL_COMPUTE],
-                    low_code));
+    error($sformatf(
+          "compute rail commanded to %0d, target %0d", seq.in_flight_code[RAIL_COMPUTE], low_code));
   end else if (lower_cycle > ack_cycle + 32) begin
-    error($sformatf("compute lowering %0d cycles after the last cluster came down",
-                    lower_cycle - ack_cycle));
+    error($sformatf(
+          "compute lowering %0d cycles after the last cluster came down", lower_cycle - ack_cycle));
   end
 
   clock_lock[7] = 800;
@@ -258,7 +261,7 @@ task automatic test_clk_fault_clear();
   if (int'(dvfs_bus.fcode_ack[2]) != 150) error("late ack of cluster 2 not taken");
 
   requests_before = seq.count(SEQ_CLK_REQ, 2);
-  clock_late[2] = 0;
+  clock_late[2]   = 0;
   set_fixed_all(90);
   wait_settled(SETTLE_LIMIT);
   if (seq.count(SEQ_CLK_REQ, 2) != requests_before) error("faulted cluster 2 got a new request");
@@ -286,6 +289,46 @@ task automatic test_clk_fault_clear();
   check_settled("after the remembered FAULT_CLEAR");
 endtask
 
+// The uncore raise at start-up is never answered: a final fault, after which
+// the controller runs without that rail until FAULT_CLEAR
+task automatic test_final_fault();
+  u_reg_uncore.no_ack = 1'b1;
+  start_running();
+  if (dvfs_bus.reg_fault !== 2'b10)
+    error($sformatf("final faults %b, uncore only expected", dvfs_bus.reg_fault));
+  if (dvfs_bus.safe_active !== 1'b0) error("safe point held after a start-up final fault");
+  set_fixed_all(150);
+  wait_settled(SETTLE_LIMIT);
+  check_settled("uncore faulted");
+  if (seq.count(SEQ_REG_ISSUE, RAIL_UNCORE) != 1) begin
+    error($sformatf("%0d uncore codes issued, 1 expected", seq.count(SEQ_REG_ISSUE, RAIL_UNCORE)));
+  end
+
+  u_reg_uncore.no_ack = 1'b0;
+  pulse_fault_clear();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("after FAULT_CLEAR");
+  if (dvfs_bus.reg_fault !== 2'b00) error("FAULT_CLEAR left a final fault");
+endtask
+
+// A guard that leaves a table top below 128: with an unknown VCO code the
+// grant at the top would run one code above it, so the channel aims one lower
+task automatic test_goal_below_top();
+  int top;
+  cfg.ll_guard[RAIL_COMPUTE] = 175;
+  top = cfg.table_top();
+  if (top >= 128) error($sformatf("table top %0d leaves no case", top));
+  set_fixed_all(200);
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("at the top");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(dvfs_bus.fcode_ack[c]) != top - 1) begin
+      error($sformatf("cluster %0d at %0d, goal %0d", c, dvfs_bus.fcode_ack[c], top - 1));
+    end
+  end
+endtask
+
 // Enable written again before the disable has reached its safe point
 task automatic test_enable_during_disable();
   set_fixed_all(200);
@@ -306,8 +349,8 @@ task automatic test_enable_during_disable();
     error("disable left the controller running or outside the safe point");
   end
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (int'(dvfs_bus.fcode_ack[c]) != cfg.safe_fcode) error($sformatf(
-          "cluster %0d at %0d after the disable", c, dvfs_bus.fcode_ack[c]));
+    if (int'(dvfs_bus.fcode_ack[c]) != cfg.safe_fcode)
+      error($sformatf("cluster %0d at %0d after the disable", c, dvfs_bus.fcode_ack[c]));
   end
 endtask
 
@@ -335,6 +378,24 @@ task automatic test_random(input int seed);
     if ($urandom % 6 == 0) u_reg_compute.drop_ack_count = 1;
     cfg.uncore_sel = $urandom % VF_ENTRIES;
     push_config();
+    if ($urandom % 5 == 0) begin
+      oc_active  = !oc_active;
+      oc_ceiling = 40 + ($urandom % 150);
+    end
+    cfg_bus.safe_req <= ($urandom % 6 == 0);
+
+    // Disable and enable again, sometimes before the disable is complete. The
+    // regulators are let finish first, as the quiet period is shorter than a
+    // delayed answer, and issues they dropped are then forgotten.
+    if ($urandom % 8 == 0) begin
+      while (seq.in_flight[RAIL_COMPUTE] || seq.in_flight[RAIL_UNCORE]) @(posedge clk);
+      cfg_bus.enable <= 1'b0;
+      wait_cycles($urandom % 3000);
+      cfg_bus.enable <= 1'b1;
+      for (int i = 0; i < SETTLE_LIMIT && dvfs_bus.quiet !== 1'b1; i++) @(posedge clk);
+      if (dvfs_bus.quiet !== 1'b1) error("no quiet period after the enable");
+      u_invariants.forget_outstanding();
+    end
     wait_cycles($urandom % 3000);
     if ($urandom % 2 == 0) begin
       wait_settled(SETTLE_LIMIT);
@@ -342,6 +403,8 @@ task automatic test_random(input int seed);
     end
   end
   for (int c = 0; c < NUM_CLUSTERS; c++) ceiling[c] = 255;
+  cfg_bus.safe_req <= 1'b0;
+  oc_active = 1'b0;
   wait_settled(SETTLE_LIMIT);
   check_settled("end");
 endtask
@@ -352,15 +415,17 @@ endtask
 task automatic run_test(input string name);
   int seed;
   case (name)
-    "dvfs_basic":             test_basic();
-    "dvfs_reg_retry":         test_reg_retry();
-    "dvfs_retries_exhausted": test_retries_exhausted();
-    "dvfs_clk_fault":         test_clk_fault();
-    "dvfs_urgent_cut":        test_urgent_cut();
-    "dvfs_lower_waits_held":  test_lower_waits_held();
-    "dvfs_hop_then_relock":   test_hop_then_relock();
-    "dvfs_clk_fault_clear":   test_clk_fault_clear();
+    "dvfs_basic":                 test_basic();
+    "dvfs_reg_retry":             test_reg_retry();
+    "dvfs_retries_exhausted":     test_retries_exhausted();
+    "dvfs_clk_fault":             test_clk_fault();
+    "dvfs_urgent_cut":            test_urgent_cut();
+    "dvfs_lower_waits_held":      test_lower_waits_held();
+    "dvfs_hop_then_relock":       test_hop_then_relock();
+    "dvfs_clk_fault_clear":       test_clk_fault_clear();
     "dvfs_enable_during_disable": test_enable_during_disable();
+    "dvfs_final_fault":           test_final_fault();
+    "dvfs_goal_below_top":        test_goal_below_top();
     default: begin
       if ($sscanf(name, "dvfs_random_%d", seed) == 1) test_random(seed);
       else error($sformatf("unknown test %s", name));
