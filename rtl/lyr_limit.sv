@@ -32,8 +32,9 @@ module lyr_limit
   localparam int unsigned ROUND_SHIFT  = 15;
   localparam int unsigned MPROD_W      = DIFF_W + ALPHA_W;
   localparam int unsigned RPROD_W      = MPROD_W - ROUND_SHIFT;
-  localparam int unsigned SPLIT_W      = 8;
-  localparam int unsigned PART_W       = DIFF_W + ALPHA_W - SPLIT_W;
+  localparam int unsigned DIGIT_W      = 4;
+  localparam int unsigned NUM_PARTS    = ALPHA_W / DIGIT_W;
+  localparam int unsigned PART_W       = DIFF_W + DIGIT_W;
   localparam int unsigned GUARD_W      = 16;
   localparam int unsigned YL_W         = PWR_W + 1;
   localparam int unsigned IYL_W        = SAMPLE_W + 1;
@@ -43,6 +44,7 @@ module lyr_limit
   localparam int unsigned RISE_W       = 8;
   localparam int unsigned TERM_W       = YL_W + 2;
   localparam int unsigned LSUM_W       = LAMBDA_W + 6;
+  localparam int unsigned LSHIFT_W     = 4;
   localparam int unsigned PHASE_W      = 4;
   // verilog_format: on
 
@@ -53,7 +55,6 @@ module lyr_limit
   // Phase of the per-microsecond sequence, counted from the cycle after pwr_valid
   // verilog_format: off
   localparam phase_t PH_IDLE   = 4'd0;
-  localparam phase_t PH_ACC    = 4'd1;
   localparam phase_t PH_DIFF   = 4'd2;
   localparam phase_t PH_MUL    = 4'd3;
   localparam phase_t PH_ROUND  = 4'd4;
@@ -112,6 +113,7 @@ module lyr_limit
   // Total power and sequence
   // ==========================================================================
   phase_t phase_q;
+  logic   acc_step_q;
   logic   en_total;
   logic   en_phase;
   pwr_t   compute_pwr;
@@ -132,11 +134,15 @@ module lyr_limit
     end
   end
 
+  // The accumulate step also has its own flop, so that no phase decode sits
+  // in front of the accumulator adders
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase_q <= PH_IDLE;
+      phase_q    <= PH_IDLE;
+      acc_step_q <= 1'b0;
     end else if (en_phase) begin
-      phase_q <= (phase_q == PH_CEIL) ? PH_IDLE : phase_q + PHASE_W'(1);
+      phase_q    <= (phase_q == PH_CEIL) ? PH_IDLE : phase_q + PHASE_W'(1);
+      acc_step_q <= en_total;
     end
   end
 
@@ -156,58 +162,68 @@ module lyr_limit
   end
 
   logic                                 en_acc;
-  logic                                 en_acc_clear;
-  logic                                 en_acc_sum;
+  logic                                 en_restart;
+  logic                                 en_count;
+  logic                                 restart_q;
   logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_q;
   logic [     IACC_W-1:0]               iacc_q;
+  logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_base;
+  logic [     IACC_W-1:0]               iacc_base;
   logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_next;
   logic [     IACC_W-1:0]               iacc_next;
   logic [NUM_WINDOWS-1:0][SCOUNT_W-1:0] sample_count_q;
   logic [   NUM_CHAN-1:0]               due_q;
 
-  assign en_acc       = (phase_q == PH_ACC);
-  assign en_acc_clear = (phase_q == PH_DIFF) && (due_q != '0);
-  assign en_acc_sum   = en_acc || en_acc_clear;
+  assign en_acc     = acc_step_q;
+  assign en_restart = cfg.commit;
+  assign en_count   = en_acc || en_restart;
 
+  // A sum restarts at the first sample after its mean or after a commit. The
+  // old sum is dropped there rather than cleared, so that only flops gate the
+  // adder inputs.
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_due
     assign window_due[k] = (sample_count_q[k] >= count_last[k]);
-    assign acc_next[k]   = acc_q[k] + ACC_W'(total_q);
+    assign acc_base[k]   = (due_q[k] || restart_q) ? '0 : acc_q[k];
+    assign acc_next[k]   = acc_base[k] + ACC_W'(total_q);
   end : g_due
 
-  assign iacc_next = iacc_q + IACC_W'(i_snap_q);
+  assign iacc_base = (due_q[CHAN_CURRENT] || restart_q) ? '0 : iacc_q;
+  assign iacc_next = iacc_base + IACC_W'(i_snap_q);
+
+  // A commit starts a new interval in every window, so that no mean mixes
+  // samples taken under two settings of SHIFTi
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_count_q <= '0;
+      restart_q      <= 1'b0;
+    end else if (en_count) begin
+      restart_q <= en_restart;
+      for (int k = 0; k < NUM_WINDOWS; k++) begin
+        if (en_restart || window_due[k]) begin
+          sample_count_q[k] <= '0;
+        end else begin
+          sample_count_q[k] <= sample_count_q[k] + SCOUNT_W'(1);
+        end
+      end
+    end
+  end
 
   // The current filter runs on the schedule of window 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_count_q <= '0;
-      due_q          <= '0;
+      due_q <= '0;
     end else if (en_acc) begin
-      for (int k = 0; k < NUM_WINDOWS; k++) begin
-        sample_count_q[k] <= window_due[k] ? SCOUNT_W'(0) : sample_count_q[k] + SCOUNT_W'(1);
-      end
       due_q <= {window_due[WIN_FAST], window_due};
     end
   end
 
-  // A sum is cleared in the cycle after its mean is taken, which keeps the
-  // clear out of the adder path into the means
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_q  <= '0;
       iacc_q <= '0;
-    end else if (en_acc_sum) begin
-      for (int k = 0; k < NUM_WINDOWS; k++) begin
-        if (en_acc) begin
-          acc_q[k] <= acc_next[k];
-        end else if (due_q[k]) begin
-          acc_q[k] <= '0;
-        end
-      end
-      if (en_acc) begin
-        iacc_q <= iacc_next;
-      end else if (due_q[CHAN_CURRENT]) begin
-        iacc_q <= '0;
-      end
+    end else if (en_acc) begin
+      acc_q  <= acc_next;
+      iacc_q <= iacc_next;
     end
   end
 
@@ -215,19 +231,10 @@ module lyr_limit
   // Means
   // --------------------------------------------------------------------------
   // Every channel's mean is formed beside its sum, so that the difference
-  // stage only selects one. A mean too wide for its channel saturates, which
-  // happens once after SHIFTi is lowered mid-interval.
-  logic    [NUM_WINDOWS-1:0][ACC_W-1:0] mean_wide;
-  logic    [     IACC_W-1:0]            imean_wide;
-  pwr_t    [NUM_WINDOWS-1:0]            mean_q;
-  sample_t                              imean_q;
-
-  always_comb begin
-    for (int k = 0; k < NUM_WINDOWS; k++) begin
-      mean_wide[k] = acc_next[k] >> shift[k];
-    end
-    imean_wide = iacc_next >> shift[WIN_FAST];
-  end
+  // stage only selects one. An interval never holds more than 2^SHIFTi
+  // samples, so the mean fits its channel and is cut to width.
+  pwr_t    [NUM_WINDOWS-1:0] mean_q;
+  sample_t                   imean_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,9 +242,9 @@ module lyr_limit
       imean_q <= '0;
     end else if (en_acc) begin
       for (int k = 0; k < NUM_WINDOWS; k++) begin
-        mean_q[k] <= (mean_wide[k][ACC_W-1:PWR_W] != '0) ? PWR_MAX : mean_wide[k][PWR_W-1:0];
+        mean_q[k] <= PWR_W'(acc_next[k] >> shift[k]);
       end
-      imean_q <= (imean_wide[IACC_W-1:SAMPLE_W] != '0) ? '1 : imean_wide[SAMPLE_W-1:0];
+      imean_q <= SAMPLE_W'(iacc_next >> shift[WIN_FAST]);
     end
   end
 
@@ -312,24 +319,21 @@ module lyr_limit
   // --------------------------------------------------------------------------
   // Product with alpha
   // --------------------------------------------------------------------------
-  // The full product misses the cycle, so alpha is split into bytes and the
-  // partial products are added in the rounding stage. Bits of the low part
-  // below its byte cannot carry into the kept product, so they are dropped.
-  logic              en_mul;
-  logic [DIFF_W-1:0] part_low_q;
-  logic [PART_W-1:0] part_high_q;
-  logic              product_neg_q;
+  // A wide product misses the cycle at the slow corner, so alpha is split into
+  // 4-bit digits and the partial products are added in the rounding stage.
+  // They are loaded before each use and carry no reset, which keeps the reset
+  // out of the multiplier cone.
+  logic                             en_mul;
+  logic [NUM_PARTS-1:0][PART_W-1:0] part_q;
+  logic                             product_neg_q;
 
   assign en_mul = mul_slot && due_q[mul_chan];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      part_low_q    <= '0;
-      part_high_q   <= '0;
-      product_neg_q <= 1'b0;
-    end else if (en_mul) begin
-      part_low_q    <= DIFF_W'((PART_W'(diff_q) * PART_W'(alpha_q[SPLIT_W-1:0])) >> SPLIT_W);
-      part_high_q   <= PART_W'(diff_q) * PART_W'(alpha_q[ALPHA_W-1:SPLIT_W]);
+    if (en_mul) begin
+      for (int n = 0; n < NUM_PARTS; n++) begin
+        part_q[n] <= PART_W'(diff_q) * PART_W'(alpha_q[n*DIGIT_W+:DIGIT_W]);
+      end
       product_neg_q <= diff_neg_q;
     end
   end
@@ -337,25 +341,28 @@ module lyr_limit
   // --------------------------------------------------------------------------
   // Round half up
   // --------------------------------------------------------------------------
+  // The step keeps one bit below the result, and the update adds it as the
+  // carry in, so that the rounding increment needs no adder of its own
   logic               en_round;
-  logic [ PART_W-1:0] product_sum;
-  logic [RPROD_W-1:0] product;
-  pwr_t               rounded;
-  pwr_t               step_q;
+  logic [MPROD_W-1:0] product_sum;
+  logic [RPROD_W-1:0] step_q;
   logic               step_neg_q;
 
-  assign en_round    = round_slot && due_q[round_chan];
-  assign product_sum = part_high_q + PART_W'(part_low_q);
-  // Bits below 2^15 cannot reach the rounded result, so they are not kept
-  assign product     = RPROD_W'(product_sum >> (ROUND_SHIFT - SPLIT_W));
-  assign rounded     = PWR_W'((product + RPROD_W'(1)) >> 1);
+  assign en_round = round_slot && due_q[round_chan];
+
+  always_comb begin
+    product_sum = '0;
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      product_sum = product_sum + (MPROD_W'(part_q[n]) << (n * DIGIT_W));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_q     <= '0;
       step_neg_q <= 1'b0;
     end else if (en_round) begin
-      step_q     <= rounded;
+      step_q     <= RPROD_W'(product_sum >> ROUND_SHIFT);
       step_neg_q <= product_neg_q;
     end
   end
@@ -363,8 +370,13 @@ module lyr_limit
   // --------------------------------------------------------------------------
   // Window and filter values
   // --------------------------------------------------------------------------
+  // With the step s = 2h + b, the rounded step is h + b. A negative step is
+  // subtracted by adding ~h with the carry !b.
   logic [NUM_CHAN-1:0] en_value;
   pwr_t                value_now;
+  pwr_t                step_half;
+  pwr_t                step_addend;
+  logic                step_carry;
   pwr_t                value_next;
 
   always_comb begin
@@ -373,8 +385,11 @@ module lyr_limit
     end
   end
 
-  assign value_now  = chan_value[update_chan];
-  assign value_next = step_neg_q ? value_now - step_q : value_now + step_q;
+  assign value_now   = chan_value[update_chan];
+  assign step_half   = step_q[RPROD_W-1:1];
+  assign step_addend = step_neg_q ? ~step_half : step_half;
+  assign step_carry  = step_neg_q ^ step_q[0];
+  assign value_next  = value_now + step_addend + PWR_W'(step_carry);
 
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window
     always_ff @(posedge clk) begin
@@ -428,6 +443,7 @@ module lyr_limit
   // --------------------------------------------------------------------------
   logic                                 en_over;
   logic                                 en_overshoot;
+  logic                                 overshoot_clear;
   logic                                 release_now;
   logic    [   NUM_CHAN-1:0]            over_q;
   logic    [NUM_WINDOWS-1:0][PWR_W-1:0] overshoot_q;
@@ -438,11 +454,13 @@ module lyr_limit
   logic                                 first_ge_third;
   logic                                 second_ge_third;
 
-  assign en_over         = (phase_q == PH_OVER);
-  assign en_overshoot    = (en_over && enabled) || release_now;
+  assign en_over = (phase_q == PH_OVER);
+  assign overshoot_clear = release_now ||
+                           (!enabled && ((overshoot_q != '0) || (iovershoot_q != '0)));
+  assign en_overshoot = (en_over && enabled) || overshoot_clear;
 
   assign first_ge_second = (yl_q[WIN_FAST] >= yl_q[WIN_MID]);
-  assign first_ge_third  = (yl_q[WIN_FAST] >= yl_q[WIN_SLOW]);
+  assign first_ge_third = (yl_q[WIN_FAST] >= yl_q[WIN_SLOW]);
   assign second_ge_third = (yl_q[WIN_MID] >= yl_q[WIN_SLOW]);
 
   always_ff @(posedge clk) begin
@@ -470,12 +488,13 @@ module lyr_limit
 
   // Overshoot of the present excursion, never below 0. It restarts whenever
   // the channel is not over, so that an old cap step does not keep the margin
-  // wide and the ceiling cycling far below the limit in steady running.
+  // wide and the ceiling cycling far below the limit in steady running. It is
+  // held at 0 while disabled, because excursions then go unseen.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overshoot_q  <= '0;
       iovershoot_q <= '0;
-    end else if (release_now) begin
+    end else if (overshoot_clear) begin
       overshoot_q  <= '0;
       iovershoot_q <= '0;
     end else if (en_overshoot) begin
@@ -609,6 +628,10 @@ module lyr_limit
   logic                ceil_active_q;
   logic   [RISE_W-1:0] rise_count_q;
   logic   [RISE_W-1:0] rise_last;
+  logic   [RISE_W-1:0] fall_count_q;
+  logic   [RISE_W-1:0] fall_last;
+  logic                fall_due;
+  logic                fall_now;
   fcode_t              fall_base;
   logic   [ FCODE_W:0] fall_raw;
   fcode_t              fall_code;
@@ -621,12 +644,16 @@ module lyr_limit
   assign rise_last = (cfg.limit_cfg.ceil_rise_us == '0) ? RISE_W'(0)
                                                        : cfg.limit_cfg.ceil_rise_us - RISE_W'(1);
   assign rise_due = (rise_count_q >= rise_last);
+  assign fall_last = (cfg.limit_cfg.ceil_fall_us == '0) ? RISE_W'(0)
+                                                       : cfg.limit_cfg.ceil_fall_us - RISE_W'(1);
+  assign fall_due = (fall_count_q >= fall_last);
   assign fall_base = ceil_active_q ? ceiling_q : grant.grant_max;
   assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step_q);
   assign fall_code = (fall_raw[FCODE_W] || (fall_raw[FCODE_W-1:0] < cfg.limit_cfg.ceil_floor))
                      ? cfg.limit_cfg.ceil_floor : fall_raw[FCODE_W-1:0];
 
   assign activate_now = en_ceil_eval && any_hot_q && !ceil_active_q;
+  assign fall_now = en_ceil_eval && any_hot_q && (fall_due || !ceil_active_q);
   assign release_now  = ceil_active_q &&
                         (!enabled || (en_ceil_eval && !any_over_q && rise_due &&
                                       (ceiling_q >= grant.grant_max)));
@@ -641,7 +668,7 @@ module lyr_limit
         ceiling_q     <= FCODE_NONE;
         ceil_active_q <= 1'b0;
         rise_count_q  <= '0;
-      end else if (any_hot_q) begin
+      end else if (fall_now) begin
         ceiling_q     <= fall_code;
         ceil_active_q <= 1'b1;
         rise_count_q  <= '0;
@@ -652,6 +679,19 @@ module lyr_limit
         rise_count_q <= '0;
       end else begin
         rise_count_q <= rise_count_q + RISE_W'(1);
+      end
+    end
+  end
+
+  // Microseconds since the last fall, held at the top of the count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fall_count_q <= '0;
+    end else if (en_ceiling) begin
+      if (release_now || fall_now) begin
+        fall_count_q <= '0;
+      end else if (ceil_active_q && (fall_count_q != '1)) begin
+        fall_count_q <= fall_count_q + RISE_W'(1);
       end
     end
   end
@@ -691,19 +731,22 @@ module lyr_limit
   // Lambda
   // ==========================================================================
   // Three stages from the epoch tick: error term, sum, clamp
-  logic                      en_lambda_pipe;
-  logic        [        1:0] lambda_stage_q;
-  logic                      en_term;
-  logic                      en_sum;
-  logic                      en_lambda;
-  logic                      en_lambda_valid;
-  logic signed [ TERM_W-1:0] term_q;
-  logic signed [ LSUM_W-1:0] sum_q;
-  lambda_t                   lambda_q;
-  logic                      lambda_valid_q;
-  logic                      lambda_load;
+  logic                       en_lambda_pipe;
+  logic        [         1:0] lambda_stage_q;
+  logic                       en_term;
+  logic                       en_sum;
+  logic                       en_lambda;
+  logic                       en_lambda_valid;
+  logic signed [  TERM_W-1:0] term_q;
+  logic        [LSHIFT_W-1:0] lambda_shift_q;
+  lambda_t                    lambda_low_q;
+  lambda_t                    lambda_high_q;
+  logic signed [  LSUM_W-1:0] sum_q;
+  lambda_t                    lambda_q;
+  logic                       lambda_valid_q;
+  logic                       lambda_load;
 
-  logic        [GUARD_W-1:0] tight_guard;
+  logic        [ GUARD_W-1:0] tight_guard;
 
   assign tight_guard     = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
                          : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
@@ -722,11 +765,21 @@ module lyr_limit
     end
   end
 
+  // The settings are taken with the error term, because a commit at this tick
+  // changes them from the next cycle. An empty range collapses onto
+  // LAMBDA_MAX, which makes the clamp below independent of its order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      term_q <= '0;
+      term_q         <= '0;
+      lambda_shift_q <= '0;
+      lambda_low_q   <= '0;
+      lambda_high_q  <= '0;
     end else if (en_term) begin
       term_q <= TERM_W'(worst_yl_q) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
+      lambda_shift_q <= cfg.limit_cfg.lambda_shift;
+      lambda_low_q   <= (cfg.limit_cfg.lambda_min > cfg.limit_cfg.lambda_max)
+                        ? cfg.limit_cfg.lambda_max : cfg.limit_cfg.lambda_min;
+      lambda_high_q <= cfg.limit_cfg.lambda_max;
     end
   end
 
@@ -735,7 +788,7 @@ module lyr_limit
       sum_q <= '0;
     end else if (en_sum) begin
       sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) +
-          LSUM_W'(term_q >>> cfg.limit_cfg.lambda_shift);
+          LSUM_W'(term_q >>> lambda_shift_q);
     end
   end
 
@@ -745,10 +798,10 @@ module lyr_limit
     end else if (en_lambda) begin
       if (!enabled) begin
         lambda_q <= cfg.limit_cfg.lambda_min;
-      end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, cfg.limit_cfg.lambda_min})) begin
-        lambda_q <= cfg.limit_cfg.lambda_min;
-      end else if (sum_q > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, cfg.limit_cfg.lambda_max})) begin
-        lambda_q <= cfg.limit_cfg.lambda_max;
+      end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
+        lambda_q <= lambda_low_q;
+      end else if (sum_q > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_high_q})) begin
+        lambda_q <= lambda_high_q;
       end else begin
         lambda_q <= sum_q[LAMBDA_W-1:0];
       end

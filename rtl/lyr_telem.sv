@@ -26,8 +26,9 @@ module lyr_telem
   localparam int unsigned MUL_W      = 16;
   localparam int unsigned PROD_W     = 2 * MUL_W;
   localparam int unsigned VI_SHIFT   = 8;
-  localparam int unsigned SPLIT_W    = VI_SHIFT;
-  localparam int unsigned PART_W     = MUL_W + SPLIT_W;
+  localparam int unsigned DIGIT_W    = 4;
+  localparam int unsigned NUM_PARTS  = MUL_W / DIGIT_W;
+  localparam int unsigned PART_W     = MUL_W + DIGIT_W;
   localparam int unsigned GAIN_SHIFT = 16;
   localparam int unsigned NUM_EV_SRC = 2 * NUM_RAILS;
   // verilog_format: on
@@ -163,8 +164,8 @@ module lyr_telem
   operand_t                      operand_b;
   operand_t                      mul_a_q;
   operand_t                      mul_b_q;
-  operand_t                      part_low_q;
-  kept_product_t                 part_high_q;
+  part_t         [NUM_PARTS-1:0] part_q;
+  logic          [   PROD_W-1:0] product_sum;
   kept_product_t                 product;
   rail_pwr_t                     compute_pwr_hold;
   rail_pwr_t     [NUM_RAILS-1:0] rail_pwr_q;
@@ -234,19 +235,26 @@ module lyr_telem
   // --------------------------------------------------------------------------
   // Shared multiplier
   // --------------------------------------------------------------------------
-  // A full 16x16 product misses the cycle, so operand b is split into bytes
-  // and the two partial products are added in the next step. The split sits
-  // at the lowest kept bit, which lets the low part drop its bits below it.
+  // A wide product misses the cycle at the slow corner, so operand b is split
+  // into 4-bit digits and the partial products are added in the next step.
   // The partial products are loaded before each use.
   always_ff @(posedge clk) begin
     if (mul_en) begin
-      part_low_q  <= MUL_W'((part_t'(mul_a_q) * part_t'(mul_b_q[SPLIT_W-1:0])) >> VI_SHIFT);
-      part_high_q <= kept_product_t'(part_t'(mul_a_q) * part_t'(mul_b_q[MUL_W-1:SPLIT_W]));
+      for (int n = 0; n < NUM_PARTS; n++) begin
+        part_q[n] <= part_t'(mul_a_q) * part_t'(mul_b_q[n*DIGIT_W+:DIGIT_W]);
+      end
     end
   end
 
   // Product above bit 8, one step after its operands
-  assign product = part_high_q + kept_product_t'(part_low_q);
+  always_comb begin
+    product_sum = '0;
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      product_sum = product_sum + (PROD_W'(part_q[n]) << (n * DIGIT_W));
+    end
+  end
+
+  assign product = kept_product_t'(product_sum >> VI_SHIFT);
 
   // Compute power waits here for the uncore result
   always_ff @(posedge clk) begin
@@ -279,13 +287,15 @@ module lyr_telem
   // Overcurrent
   // ==========================================================================
   logic   [NUM_RAILS-1:0] oc_q;
+  logic   [NUM_RAILS-1:0] oc_prev_q;
   logic   [NUM_RAILS-1:0] oc_rise;
   logic   [          7:0] oc_hold_count;
   logic   [          7:0] oc_hold_next;
   logic                   oc_active_q;
   fcode_t                 oc_ceiling_q;
 
-  assign oc_rise = oc_alert & ~oc_q;
+  // Rise of the registered alert
+  assign oc_rise = oc_q & ~oc_prev_q;
 
   always_comb begin
     oc_hold_next = oc_hold_count;
@@ -299,9 +309,11 @@ module lyr_telem
   // Alerts pass one flop only, on the way to the throttle pins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      oc_q <= '0;
+      oc_q      <= '0;
+      oc_prev_q <= '0;
     end else begin
-      oc_q <= oc_alert;
+      oc_q      <= oc_alert;
+      oc_prev_q <= oc_q;
     end
   end
 
@@ -322,27 +334,23 @@ module lyr_telem
   // Interrupts and events
   // ==========================================================================
   logic     irq_stale_q;
-  logic     irq_oc_compute_q;
-  logic     irq_oc_uncore_q;
   irq_vec_t irq_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_stale_q      <= 1'b0;
-      irq_oc_compute_q <= 1'b0;
-      irq_oc_uncore_q  <= 1'b0;
+      irq_stale_q <= 1'b0;
     end else begin
-      irq_stale_q      <= |(stale_set | stale_clear);
-      irq_oc_compute_q <= oc_rise[RAIL_COMPUTE];
-      irq_oc_uncore_q  <= oc_rise[RAIL_UNCORE];
+      irq_stale_q <= |(stale_set | stale_clear);
     end
   end
 
+  // Alert rises leave without a further flop, so that the status bit is set
+  // at the edge after the registered alert rises
   always_comb begin
     irq_out                 = '0;
     irq_out[IRQ_STALE]      = irq_stale_q;
-    irq_out[IRQ_OC_COMPUTE] = irq_oc_compute_q;
-    irq_out[IRQ_OC_UNCORE]  = irq_oc_uncore_q;
+    irq_out[IRQ_OC_COMPUTE] = oc_rise[RAIL_COMPUTE];
+    irq_out[IRQ_OC_UNCORE]  = oc_rise[RAIL_UNCORE];
   end
 
   // --------------------------------------------------------------------------

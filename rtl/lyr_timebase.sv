@@ -14,7 +14,8 @@ module lyr_timebase
   // --------------------------------------------------------------------------
   // Limits
   // --------------------------------------------------------------------------
-  localparam logic [CPU_W-1:0] CYCLES_MIN = CPU_W'(2);
+  // The power and limiter sequences need 16 cycles between ticks
+  localparam logic [CPU_W-1:0] CYCLES_MIN = CPU_W'(20);
   localparam logic [EPOCH_W-1:0] EPOCH_MIN = EPOCH_W'(10);
   localparam logic [EPOCH_W-1:0] EPOCH_MAX = EPOCH_W'(10000);
 

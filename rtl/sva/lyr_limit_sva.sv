@@ -5,27 +5,35 @@
 module lyr_limit_sva
   import lyr_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      enable,
-    input logic                      pwr_valid,
-    input fcode_t                    ceil_floor,
-    input lambda_t                   lambda_min,
-    input lambda_t                   lambda_max,
-    input fcode_t                    ceiling,
-    input logic                      ceil_active,
-    input lambda_t                   lambda,
-    input logic                      lambda_valid,
-    input pwr_t    [NUM_WINDOWS-1:0] window,
-    input sample_t                   i_filt,
-    input logic                      any_hot,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           enable,
+    input logic                           commit,
+    input logic                           epoch_tick,
+    input logic                           pwr_valid,
+    input logic    [            3:0]      phase,
+    input fcode_t                         ceil_floor,
+    input logic    [            7:0]      ceil_fall_us,
+    input lambda_t                        lambda_min,
+    input lambda_t                        lambda_max,
+    input fcode_t                         ceiling,
+    input logic                           ceil_active,
+    input lambda_t                        lambda,
+    input logic                           lambda_valid,
+    input pwr_t    [NUM_WINDOWS-1:0]      window,
+    input sample_t                        i_filt,
+    input logic                           any_hot,
+    input pwr_t    [NUM_WINDOWS-1:0]      overshoot,
+    input sample_t                        iovershoot,
+    input logic    [NUM_WINDOWS-1:0][9:0] sample_count,
+    input logic                           restart,
 
     // Register group enables
     input logic                 en_proxy,
     input logic                 en_isnap,
     input logic                 en_total,
     input logic                 en_phase,
-    input logic                 en_acc_sum,
+    input logic                 en_count,
     input logic                 en_acc,
     input logic                 en_diff,
     input logic                 en_mul,
@@ -58,13 +66,13 @@ module lyr_limit_sva
   localparam int unsigned W_PROXY        = PWR_W + 1;
   localparam int unsigned W_ISNAP        = SAMPLE_W;
   localparam int unsigned W_TOTAL        = PWR_W;
-  localparam int unsigned W_PHASE        = 4;
-  localparam int unsigned W_ACC_SUM      = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10);
-  localparam int unsigned W_ACC          = NUM_WINDOWS * 10 + NUM_WINDOWS + 1
-                                           + NUM_WINDOWS * PWR_W + SAMPLE_W;
+  localparam int unsigned W_PHASE        = 4 + 1;
+  localparam int unsigned W_COUNT        = NUM_WINDOWS * 10 + 1;
+  localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
+                                           + NUM_WINDOWS + 1 + NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_DIFF         = PWR_W + 1 + ALPHA_W;
-  localparam int unsigned W_MUL          = PWR_W + (PWR_W + ALPHA_W - 8) + 1;
-  localparam int unsigned W_ROUND        = PWR_W + 1;
+  localparam int unsigned W_MUL          = 4 * (PWR_W + 4) + 1;
+  localparam int unsigned W_ROUND        = (PWR_W + 1) + 1;
   localparam int unsigned W_WINDOW       = PWR_W;
   localparam int unsigned W_IFILT        = SAMPLE_W;
   localparam int unsigned W_YL           = NUM_WINDOWS * (PWR_W + 1) + (SAMPLE_W + 1);
@@ -73,10 +81,10 @@ module lyr_limit_sva
   localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
   localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
   localparam int unsigned W_STEP         = 4 + 1 + 1;
-  localparam int unsigned W_CEILING      = FCODE_W + 1 + 8;
+  localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = PWR_W + 3;
+  localparam int unsigned W_TERM         = PWR_W + 3 + 4 + 2 * LAMBDA_W;
   localparam int unsigned W_SUM          = LAMBDA_W + 6;
   localparam int unsigned W_LAMBDA       = LAMBDA_W;
   localparam int unsigned W_LAMBDA_VALID = 1;
@@ -87,7 +95,7 @@ module lyr_limit_sva
       W_ISNAP,
       W_TOTAL,
       W_PHASE,
-      W_ACC_SUM,
+      W_COUNT,
       W_ACC,
       W_DIFF,
       W_MUL,
@@ -142,7 +150,7 @@ module lyr_limit_sva
     en_mul,
     en_diff,
     en_acc,
-    en_acc_sum,
+    en_count,
     en_phase,
     en_total,
     en_isnap,
@@ -220,6 +228,40 @@ module lyr_limit_sva
   ) && ceil_active) |-> (ceiling >= ceil_floor))
   else $error("ceiling %0d below CEIL_FLOOR %0d", ceiling, ceil_floor);
 
+  // Microseconds between ceiling falls
+  localparam logic [3:0] PHASE_CEIL = 4'd14;
+
+  int unsigned evals_since_fall;
+  fcode_t      ceiling_prev;
+  logic        active_prev;
+  logic        ceil_eval;
+  logic        fell;
+
+  assign ceil_eval = enable && (phase == PHASE_CEIL);
+  assign fell      = ceil_active && active_prev && (ceiling < ceiling_prev);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evals_since_fall <= 0;
+      ceiling_prev     <= FCODE_NONE;
+      active_prev      <= 1'b0;
+    end else begin
+      ceiling_prev <= ceiling;
+      active_prev  <= ceil_active;
+      if (fell || (ceil_active && !active_prev)) begin
+        evals_since_fall <= 0;
+      end else if (ceil_eval) begin
+        evals_since_fall <= evals_since_fall + 1;
+      end
+    end
+  end
+
+  a_fall_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fell |-> (evals_since_fall >= ((ceil_fall_us == '0) ? 1 : int'(ceil_fall_us))))
+  else
+    $error("ceiling fell %0d us after its last fall, FALL_US %0d", evals_since_fall, ceil_fall_us);
+
   a_ceiling_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !ceil_active |-> (ceiling == FCODE_NONE))
   else $error("inactive ceiling reads %0d", ceiling);
@@ -246,10 +288,42 @@ module lyr_limit_sva
   ))) |-> (lambda == lambda_min))
   else $error("lambda %0d while disabled, LAMBDA_MIN %0d", lambda, lambda_min);
 
+  // Lambda range of the last epoch tick
+  lambda_t tick_min;
+  lambda_t tick_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_min <= '0;
+      tick_max <= '0;
+    end else if (epoch_tick) begin
+      tick_min <= lambda_min;
+      tick_max <= lambda_max;
+    end
+  end
+
   a_lambda_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (lambda_valid && (lambda_min <= lambda_max)) |-> ((lambda >= lambda_min) && (lambda <= lambda_max)))
-  else $error("lambda %0d outside [%0d, %0d]", lambda, lambda_min, lambda_max);
+    lambda_valid |-> ((tick_min > tick_max) ? (lambda == tick_max)
+                                            : ((lambda >= tick_min) && (lambda <= tick_max))))
+  else $error("lambda %0d outside [%0d, %0d] of its tick", lambda, tick_min, tick_max);
+
+  a_overshoot_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      !enable
+  ) |-> ((overshoot == '0) && (iovershoot == '0)))
+  else $error("overshoot kept while disabled");
+
+  a_restart_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      commit
+  ) |-> ((sample_count == '0) && restart))
+  else $error("window interval not restarted by a commit");
+
+  // Ticks are at least 20 cycles apart, so no power finds the sequence busy
+  a_power_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> (phase == '0))
+  else $error("power valid in sequence phase %0d", phase);
 
   // --------------------------------------------------------------------------
   // Coverage
@@ -260,11 +334,20 @@ module lyr_limit_sva
   c_ceiling_off :
   cover property (@(posedge clk) disable iff (!rst_n) enable && $fell(ceil_active));
 
+  c_fall_spaced :
+  cover property (@(posedge clk) disable iff (!rst_n) fell && (evals_since_fall > 1));
+
   c_ceiling_at_floor :
   cover property (@(posedge clk) disable iff (!rst_n) ceil_active && (ceiling == ceil_floor));
 
   c_lambda_at_max :
   cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && (lambda == lambda_max));
+
+  c_lambda_empty_range :
+  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && (tick_min > tick_max));
+
+  c_commit_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && (sample_count != '0));
 
   c_slow_window :
   cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
@@ -275,8 +358,12 @@ bind lyr_limit lyr_limit_sva u_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .enable         (cfg.enable),
+    .commit         (cfg.commit),
+    .epoch_tick     (tick.epoch_tick),
     .pwr_valid      (telem.pwr_valid),
+    .phase          (phase_q),
     .ceil_floor     (cfg.limit_cfg.ceil_floor),
+    .ceil_fall_us   (cfg.limit_cfg.ceil_fall_us),
     .lambda_min     (cfg.limit_cfg.lambda_min),
     .lambda_max     (cfg.limit_cfg.lambda_max),
     .ceiling        (limit.ceiling),
@@ -286,11 +373,15 @@ bind lyr_limit lyr_limit_sva u_sva (
     .window         (limit.window),
     .i_filt         (limit.i_filt),
     .any_hot        (any_hot_q),
+    .overshoot      (overshoot_q),
+    .iovershoot     (iovershoot_q),
+    .sample_count   (sample_count_q),
+    .restart        (restart_q),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),
     .en_phase       (en_phase),
-    .en_acc_sum     (en_acc_sum),
+    .en_count       (en_count),
     .en_acc         (en_acc),
     .en_diff        (en_diff),
     .en_mul         (en_mul),

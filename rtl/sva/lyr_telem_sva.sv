@@ -5,24 +5,25 @@
 module lyr_telem_sva
   import lyr_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      us_tick,
-    input logic    [            2:0] pwr_step,
-    input logic    [           15:0] mul_a,
-    input logic    [           15:0] mul_b,
-    input logic    [  NUM_RAILS-1:0] rail_valid,
-    input logic    [  NUM_RAILS-1:0] oc_alert_in,
-    input logic                      pwr_valid,
-    input sample_t [  NUM_RAILS-1:0] v_med,
-    input sample_t [  NUM_RAILS-1:0] i_med,
-    input logic    [  NUM_RAILS-1:0] stale,
-    input logic    [  NUM_RAILS-1:0] oc_alert_out,
-    input logic                      oc_active,
-    input fcode_t                    oc_ceiling,
-    input logic    [NUM_RAILS*2-1:0] ev_pending,
-    input logic                      ev_valid,
-    input logic    [            7:0] ev_code
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       us_tick,
+    input logic     [            2:0] pwr_step,
+    input logic     [           15:0] mul_a,
+    input logic     [           15:0] mul_b,
+    input logic     [  NUM_RAILS-1:0] rail_valid,
+    input logic     [  NUM_RAILS-1:0] oc_alert_in,
+    input logic                       pwr_valid,
+    input sample_t  [  NUM_RAILS-1:0] v_med,
+    input sample_t  [  NUM_RAILS-1:0] i_med,
+    input logic     [  NUM_RAILS-1:0] stale,
+    input logic     [  NUM_RAILS-1:0] oc_alert_out,
+    input logic                       oc_active,
+    input fcode_t                     oc_ceiling,
+    input logic     [NUM_RAILS*2-1:0] ev_pending,
+    input logic                       ev_valid,
+    input logic     [            7:0] ev_code,
+    input irq_vec_t                   irq
 );
 
   // verilog_format: off
@@ -42,6 +43,11 @@ module lyr_telem_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (us_tick && (pwr_step == STEP_IDLE)) |-> ##TICK_TO_VALID pwr_valid)
   else $error("pwr_valid missing %0d cycles after us_tick", TICK_TO_VALID);
+
+  // Ticks are at least 20 cycles apart, so none finds the sequence busy
+  a_tick_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) us_tick |-> (pwr_step == STEP_IDLE))
+  else $error("us_tick while the power sequence is at step %0d", pwr_step);
 
   a_pwr_valid_from_tick :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> $past(us_tick, TICK_TO_VALID))
@@ -104,6 +110,15 @@ module lyr_telem_sva
   assert property (@(posedge clk) disable iff (!rst_n) !oc_active |-> (oc_ceiling == FCODE_NONE))
   else $error("inactive overcurrent ceiling is not 255");
 
+  a_oc_irq_on_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (irq[IRQ_OC_COMPUTE] == (oc_alert_out[RAIL_COMPUTE] && !$past(
+      oc_alert_out[RAIL_COMPUTE]
+  ))) && (irq[IRQ_OC_UNCORE] == (oc_alert_out[RAIL_UNCORE] && !$past(
+      oc_alert_out[RAIL_UNCORE]
+  ))))
+  else $error("overcurrent interrupt not in the cycle the registered alert rises");
+
   c_oc_hold :
   cover property (@(posedge clk) disable iff (!rst_n) oc_active && !oc_alert_out[RAIL_COMPUTE]);
 
@@ -138,5 +153,6 @@ bind lyr_telem lyr_telem_sva u_sva (
     .oc_ceiling  (telem.oc_ceiling),
     .ev_pending  (ev_pending),
     .ev_valid    (events.ev_telem.valid),
-    .ev_code     (events.ev_telem.code)
+    .ev_code     (events.ev_telem.code),
+    .irq         (stat.irq_telem)
 );

@@ -22,7 +22,7 @@ module lyr_timebase_sva
   int unsigned expect_us;
 
   always_comb begin
-    expect_cycles = (cycles_per_us_cfg < 2) ? 2 : int'(cycles_per_us_cfg);
+    expect_cycles = (cycles_per_us_cfg < 20) ? 20 : int'(cycles_per_us_cfg);
     if (epoch_len_us_cfg < 10) begin
       expect_us = 10;
     end else if (epoch_len_us_cfg > 10000) begin
@@ -141,6 +141,12 @@ module lyr_timebase_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     started |-> (pair_phase == (epoch_tick ? !pair_phase_prev : pair_phase_prev)))
   else $error("pair_phase did not toggle exactly at an epoch_tick");
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_short_divider :
+  cover property (@(posedge clk) disable iff (!rst_n) us_tick && (cycles_per_us_cfg < 20));
 
 endmodule
 
