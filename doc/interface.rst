@@ -733,8 +733,8 @@ the overcurrent ceiling: the ceiling is OC_FCODE while the registered alert is
 high and for OC_HOLD_US µs ticks after it falls, and 255 otherwise
 (STATUS.OC_ACTIVE shows which). The same registered alert reaches the throttle
 merge of the droop unit, so that the pins answer within 4 cycles. A rising
-registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE and logs an event.
-The uncore alert has no other effect.
+registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE and logs an event in
+the cycle after it rises. The uncore alert has no other effect.
 
 8.4 Latency
 -----------
@@ -775,7 +775,8 @@ else ``y ← y − q``.
 Every window value starts at 0 after reset and runs whether or not the
 controller is enabled. A commit restarts every window's sample count and
 accumulator (the window values are kept), so that a changed SHIFTi never
-averages samples taken under the old one. The time constant is 2\ :sup:`s` / (ALPHAi / 65536) µs.
+averages samples taken under the old one. The sample of the commit's own µs
+is the first of the new interval. The time constant is 2\ :sup:`s` / (ALPHAi / 65536) µs.
 The current filter uses window 0's s and α on the compute rail's median
 current, snapshotted at the same µs tick as the power, with the same update.
 
@@ -793,7 +794,8 @@ While enabled, at each epoch tick the limiter updates
 with an arithmetic (floor) shift and the window values of the last µs before
 the tick. The clamp is min(max(sum, LAMBDA_MIN), LAMBDA_MAX), so LAMBDA_MAX
 wins if the range is empty. At a commit's epoch tick the update uses the
-settings active before the commit. λ is 0 after reset and set to LAMBDA_MIN while disabled.
+LAMBDA_SHIFT, LAMBDA_MIN and LAMBDA_MAX active before the commit. While
+disabled, λ follows the present LAMBDA_MIN. λ is 0 after reset and set to LAMBDA_MIN while disabled.
 
 9.4 Frequency ceiling
 ---------------------
@@ -833,7 +835,8 @@ disabled. Activation and release each log an event.
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
 ceiling, or the highest grant when the ceiling is inactive. An active ceiling
 falls again only when at least FALL_US µs have passed since its last fall (0
-acts as 1), and holds in the µs between. The spacing lets a frequency cut
+acts as 1), and holds in the µs between. The activating fall is never held
+back, and a release restarts the count. The spacing lets a frequency cut
 reach the sampled power before the next cut, because a relock and the
 telemetry take several µs, and a ceiling that fell every µs would cut far past
 what the cap needs. The rise count
