@@ -1,20 +1,27 @@
 #!/usr/bin/env python3
 # ============================================================================
-# mutant_run.py : apply each mutant to a copy and run its test
+# mutant_run.py : apply each mutant to a copy and judge it
 # ============================================================================
 """Run the mutants of the selected units and print whether each was killed.
 
 Each mutant is applied to a copy of rtl/ in <build>/<id>/ and its named test
 runs there through `make regress`. Killed means the test failed. A build
 error, a lost line or a wall-clock timeout is no kill and is shown as such.
-The run fails on any mutant that is not killed and not waived; at most two
-waivers are allowed, each with its reason.
+
+A mutant listed in the equivalence table is not simulated. An eqy proof
+compares the unchanged sources (gold) with the copy (gate) instead, and only
+a complete pass counts. A failed or undecided proof, a timeout or a missing
+tool fails the run.
+
+The run fails on any mutant that is not killed, not proved equivalent and not
+waived; at most two waivers are allowed, each with its reason.
 """
 
 import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -23,6 +30,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from mutant_draw import read_table, write_table  # noqa: E402
 
 MAX_WAIVERS = 2
+EQY = os.environ.get("EQY", "eqy")
 
 
 def read_waivers(path):
@@ -38,6 +46,56 @@ def read_waivers(path):
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutant_run: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers
+
+
+def read_equivalent(path, known):
+    """Return {id: (reason, config)} from '<id> <reason> <config>' rows."""
+    equivalent = {}
+    if not path or not Path(path).is_file():
+        return equivalent
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        words = [w.strip() for w in line.split("\t")]
+        if len(words) != 3 or not all(words):
+            sys.exit(f"{path}:{number}: a row needs '<id><TAB><reason><TAB><eqy config>'")
+        name, reason, config = words
+        if name not in known:
+            sys.exit(f"{path}:{number}: {name} is not in the mutant table")
+        if not Path(config).is_file():
+            sys.exit(f"{path}:{number}: {config} does not exist")
+        equivalent[name] = (reason, Path(config).resolve())
+    return equivalent
+
+
+def run_proof(root, config, jobs, timeout):
+    """Prove the copy in root equal to the sources with eqy; return (result, reason)."""
+    if shutil.which(EQY) is None:
+        return "NO-TOOL", f"{EQY} not found"
+
+    # The configs read gold/ and gate/ relative to the working folder
+    place = root / "eqy"
+    shutil.rmtree(place, ignore_errors=True)
+    place.mkdir()
+    (place / "gold").symlink_to(Path(".").resolve())
+    (place / "gate").symlink_to(root.resolve())
+
+    # eqy runs its partitions through make, so a timeout ends the whole group
+    command = [EQY, "-f", "-j", str(jobs), "-d", "proof", str(config)]
+    with subprocess.Popen(command, cwd=place, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, start_new_session=True) as process:
+        try:
+            log, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return "TIMEOUT", f"no answer in {timeout} s"
+    (place / "eqy.log").write_text(log)
+    if process.returncode == 0 and "Successfully proved designs equivalent" in log:
+        return "PROVED", ""
+    if "DONE (FAIL" in log:
+        return "NOT-PROVED", f"failed or undecided partitions, see {place / 'eqy.log'}"
+    return "NO-RESULT", f"eqy exit {process.returncode}, see {place / 'eqy.log'}"
 
 
 def run_test(root, test, build, timeout):
@@ -103,10 +161,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", required=True)
     parser.add_argument("--waivers")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
+                        help="mutants proved equivalent instead of simulated")
     parser.add_argument("--units", required=True)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600, help="wall seconds per test")
+    parser.add_argument("--proof-timeout", type=int, default=300, help="wall seconds per proof")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -117,18 +178,33 @@ def main():
     if not selected:
         sys.exit(f"mutant_run: no mutant of units {units} in {args.table}")
     waivers = read_waivers(args.waivers)
+    equivalent = read_equivalent(args.equivalent, {r["id"] for r in rows})
     work = Path(args.build).resolve()
+    proved = [r for r in selected if r["id"] in equivalent]
+    tested = [r for r in selected if r["id"] not in equivalent]
 
     # The named tests must pass on the unchanged sources first
-    for test in sorted({r["test"] for r in selected}):
+    for test in sorted({r["test"] for r in tested}):
         result, reason = run_test(Path(".").resolve(), test,
                                   work / "reference" / test.replace(" ", "."), args.timeout)
         if result != "PASS":
             sys.exit(f"mutant_run: '{test}' does not pass on the unchanged sources "
                      f"({result} {reason}), so no mutant can be judged")
 
+    # Proofs one at a time, each spread over all jobs by eqy
+    outcomes = {}
+    for row in proved:
+        root = prepare(row, work)
+        if root is None:
+            outcomes[row["id"]] = ("LINE-GONE", "the mutated line is not in the source")
+        else:
+            outcomes[row["id"]] = run_proof(root, equivalent[row["id"]][1], args.jobs,
+                                            args.proof_timeout)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda r: judge(r, work, args.timeout), selected))
+        results = pool.map(lambda r: judge(r, work, args.timeout), tested)
+        outcomes.update(zip((r["id"] for r in tested), results))
+    outcomes = [outcomes[r["id"]] for r in selected]
 
     width = max(len(f"{r['file']}:{r['line']}") for r in selected)
     print(f"{'id':<5} {'unit':<10} {'where':<{width}} {'kind':<8} {'test':<22} result")
@@ -138,6 +214,8 @@ def main():
         note = ""
         if result == "KILLED":
             pass
+        elif result == "PROVED":
+            note = f"  (equivalent: {equivalent[row['id']][0]})"
         elif args.prune and result in ("BUILD-ERROR", "LINE-GONE"):
             pruned.append(row["id"])
             note = "  (row removed)"
@@ -145,6 +223,7 @@ def main():
             note = f"  (waived: {waivers[row['id']]})"
         else:
             bad += 1
+            note = f"  ({reason})" if reason else ""
         where = f"{row['file']}:{row['line']}"
         print(f"{row['id']:<5} {row['unit']:<10} {where:<{width}} {row['kind']:<8} "
               f"{row['test']:<22} {result}{note}")
@@ -152,7 +231,9 @@ def main():
     if pruned:
         write_table(args.table, [r for r in rows if r["id"] not in pruned])
     killed = sum(1 for result, _ in outcomes if result == "KILLED")
-    print(f"mutants: {killed} killed of {len(selected)}, {bad} not killed and not waived")
+    equal = sum(1 for result, _ in outcomes if result == "PROVED")
+    print(f"mutants: {killed} killed and {equal} proved equivalent of {len(selected)}, "
+          f"{bad} neither and not waived")
     return 1 if bad else 0
 
 
