@@ -419,7 +419,7 @@ class seq_model;
   // Goal of a channel for a grant: one code lower when the grant itself would
   // run above the table top
   function int goal(int c, int grant);
-    return (effective_code(c, grant) > cfg.table_top()) ? grant - 1 : grant;
+    return (grant != 0 && effective_code(c, grant) > cfg.table_top()) ? grant - 1 : grant;
   endfunction
 
   // Effective code of a request for the goal, which the compute target covers

@@ -5,20 +5,32 @@
 // ============================================================================
 // Settings
 // ============================================================================
-localparam int     SEQ_GUARD_C      = 16;
-localparam int     SEQ_SLEW         = 7;
-localparam int     SEQ_QUIET        = 'h100;
-localparam int     SEQ_SAFE_FCODE   = 64;
-localparam int     SEQ_SAFE_VCODE_C = 48;
-localparam int     SEQ_SAFE_VCODE_U = 44;
-localparam int     SEQ_UNCORE_SEL   = 4;
-localparam longint SEQ_SETTLE_LIMIT = 600_000;
+localparam int     SEQ_GUARD_C        = 16;
+localparam int     SEQ_SLEW           = 7;
+localparam int     SEQ_QUIET          = 'h100;
+localparam int     SEQ_LONG_QUIET     = 'h400;
+localparam int     SEQ_SAFE_FCODE     = 64;
+localparam int     SEQ_HOP_SAFE_FCODE = 40;
+localparam int     SEQ_SAFE_VCODE_C   = 48;
+localparam int     SEQ_SAFE_VCODE_U   = 44;
+localparam int     SEQ_UNCORE_SEL     = 4;
+localparam longint SEQ_SETTLE_LIMIT   = 600_000;
+
+// Compute table topping out below 128
+localparam int     SEQ_LOW_FCODE_BASE = 30;
+localparam int     SEQ_LOW_FCODE_STEP = 3;
+localparam int     SEQ_LOW_VCODE_BASE = 40;
+localparam int     SEQ_LOW_VCODE_STEP = 6;
 
 seq_config seq_cfg;
 arb_model  seq_arb;
 seq_model  seq_ref;
 bit        seq_monitor_on;
 logic [NUM_CLUSTERS-1:0] seq_req_seen;
+
+// Window in which the sequencer must issue nothing (quiet period)
+bit        seq_quiet_watch;
+longint    seq_quiet_until;
 
 // Clock knobs by cluster index, since generate blocks take constant indices
 int seq_lock_cycles [NUM_CLUSTERS];
@@ -52,8 +64,10 @@ initial begin
   seq_cfg        = new();
   seq_arb        = new(seq_cfg);
   seq_ref        = new(seq_cfg);
-  seq_monitor_on = 1'b0;
-  seq_req_seen   = '0;
+  seq_monitor_on  = 1'b0;
+  seq_req_seen    = '0;
+  seq_quiet_watch = 1'b0;
+  seq_quiet_until = 0;
 end
 
 // ============================================================================
@@ -78,6 +92,18 @@ always @(posedge clk) begin
   seq_req_seen <= freq_req;
 end
 
+// Quiet-period watch
+always @(posedge clk) begin
+  if (seq_quiet_watch && rst_n && cycle_count <= seq_quiet_until) begin
+    if (reg_cmd_valid != '0) begin
+      error($sformatf("regulator command 0x%0h during the quiet period", reg_cmd_valid));
+    end
+    if ((freq_req & ~seq_req_seen) != '0) begin
+      error($sformatf("clock request 0x%02h during the quiet period", freq_req & ~seq_req_seen));
+    end
+  end
+end
+
 // ============================================================================
 // Helpers
 // ============================================================================
@@ -86,6 +112,16 @@ function automatic vf_table_t seq_compute_table();
   for (int i = 0; i < VF_ENTRIES; i++) begin
     seq_cfg.set_entry(RAIL_COMPUTE, i, int'(entries[i].vcode), int'(entries[i].fcode));
     seq_cfg.set_entry(RAIL_UNCORE, i, int'(entries[i].vcode), int'(entries[i].fcode));
+  end
+  return entries;
+endfunction
+
+// Compute table whose top entry is below 128, uncore table left at the default
+function automatic vf_table_t seq_low_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + SEQ_LOW_VCODE_STEP * i);
+    entries[i].fcode = FCODE_W'(SEQ_LOW_FCODE_BASE + SEQ_LOW_FCODE_STEP * i);
   end
   return entries;
 endfunction
@@ -120,9 +156,19 @@ endtask
 task automatic seq_prepare(input int guard_c = SEQ_GUARD_C, input int slew = SEQ_SLEW);
   vf_table_t entries;
   entries = seq_compute_table();
-  program_vf_tables(entries, entries);
-  set_safe(fcode_t'(SEQ_SAFE_FCODE), vcode_t'(SEQ_SAFE_VCODE_C), vcode_t'(SEQ_SAFE_VCODE_U));
-  seq_cfg.safe_fcode                = SEQ_SAFE_FCODE;
+  seq_prepare_tables(entries, entries, SEQ_SAFE_FCODE, guard_c, slew);
+endtask
+
+task automatic seq_prepare_tables(input vf_table_t compute, input vf_table_t uncore,
+                                  input int safe_fcode, input int guard_c = SEQ_GUARD_C,
+                                  input int slew = SEQ_SLEW);
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    seq_cfg.set_entry(RAIL_COMPUTE, i, int'(compute[i].vcode), int'(compute[i].fcode));
+    seq_cfg.set_entry(RAIL_UNCORE, i, int'(uncore[i].vcode), int'(uncore[i].fcode));
+  end
+  program_vf_tables(compute, uncore);
+  set_safe(fcode_t'(safe_fcode), vcode_t'(SEQ_SAFE_VCODE_C), vcode_t'(SEQ_SAFE_VCODE_U));
+  seq_cfg.safe_fcode                = safe_fcode;
   seq_cfg.safe_vcode[RAIL_COMPUTE] = SEQ_SAFE_VCODE_C;
   seq_cfg.safe_vcode[RAIL_UNCORE]  = SEQ_SAFE_VCODE_U;
   seq_write_rail_cfg(guard_c, slew);
@@ -245,6 +291,14 @@ task automatic seq_check_settled(input string where, input bit safe_active = 1'b
     end
   end
   apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[23:16]) != expected.target[RAIL_COMPUTE]) begin
+    error($sformatf("%s: compute target %0d, expected %0d", where, rail[23:16],
+                    expected.target[RAIL_COMPUTE]));
+  end
+  if (int'(rail[31:24]) != expected.target[RAIL_UNCORE]) begin
+    error($sformatf("%s: uncore target %0d, expected %0d", where, rail[31:24],
+                    expected.target[RAIL_UNCORE]));
+  end
   if (int'(rail[7:0]) != expected.target[RAIL_COMPUTE]) begin
     error($sformatf("%s: compute rail acknowledged at %0d, expected %0d", where, rail[7:0],
                     expected.target[RAIL_COMPUTE]));
@@ -288,6 +342,75 @@ function automatic longint seq_raise_timeout(input int from_code, input int to_c
   return seq_cfg.reg_timeout(RAIL_COMPUTE, (to_code > from_code) ? to_code - from_code
                                                                  : from_code - to_code);
 endfunction
+
+// Latest cycle, counted from a grant change, at which a raise that needs one
+// compute command and one relock can complete: arbiter latency, regulator
+// timeout window, floor lookup, relock timeout window and the falling request
+function automatic longint seq_raise_bound(input int from_code, input int to_code);
+  return 3 + 1 + seq_raise_timeout(from_code, to_code) + 18 + 4 + 1 +
+         seq_cfg.relock_cycles() + 17 + 1;
+endfunction
+
+// One code per cluster from a register pair (FCODE_ACK0..1, GRANT0..1)
+task automatic seq_read_codes(input addr_t first, output int codes[NUM_CLUSTERS]);
+  logic [31:0] words [2];
+  apb_read_ok(first, words[0]);
+  apb_read_ok(word(first, 1), words[1]);
+  for (int c = 0; c < NUM_CLUSTERS; c++) codes[c] = int'(words[c / 4][8 * (c % 4) +: 8]);
+endtask
+
+// Acknowledged code and clock fault of one cluster
+task automatic seq_expect_cluster(input string where, input int cluster, input int code,
+                                  input bit fault);
+  int codes [NUM_CLUSTERS];
+  bit faults[NUM_CLUSTERS];
+  seq_read_codes(ADDR_FCODE_ACK0, codes);
+  seq_clock_faults(faults);
+  if (codes[cluster] != code) begin
+    error($sformatf("%s: FCODE_ACK of cluster %0d is %0d, expected %0d", where, cluster,
+                    codes[cluster], code));
+  end
+  if (faults[cluster] != fault) begin
+    error($sformatf("%s: clock fault of cluster %0d is %0b, expected %0b", where, cluster,
+                    faults[cluster], fault));
+  end
+endtask
+
+// The plant clocks start at code 128, above a table that tops out lower, so
+// they are moved inside it before the first command
+task automatic seq_clock_start(input int code);
+  u_plant.g_cluster[0].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[1].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[2].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[3].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[4].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[5].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[6].u_clkgen.set_point(code, 0);
+  u_plant.g_cluster[7].u_clkgen.set_point(code, 0);
+endtask
+
+// Every cluster acknowledged at the code with no request open, on the pins
+function automatic bit seq_all_at(input int code);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (seq_ref.requesting[c] || seq_ref.freq_acked[c] != code) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Drives a stimulus override for some cycles, clear of the sampling edge
+task automatic seq_pulse_freq_ack(input int cluster, input int cycles);
+  @(negedge clk);
+  freq_ack_inject[cluster] = 1'b1;
+  repeat (cycles) @(negedge clk);
+  freq_ack_inject[cluster] = 1'b0;
+endtask
+
+task automatic seq_pulse_reg_ack(input int rail);
+  @(negedge clk);
+  reg_ack_inject[rail] = 1'b1;
+  @(negedge clk);
+  reg_ack_inject[rail] = 1'b0;
+endtask
 
 // ============================================================================
 // Safe point, enable and disable
@@ -709,6 +832,367 @@ task automatic test_r3_max_current();
 endtask
 
 // ============================================================================
+// Faulted clusters across a re-enable
+// ============================================================================
+// Cluster 3 times out on a raise to 170 and its late ack completes the
+// request. Its fault then keeps it at 170 through a disable and a re-enable,
+// and the compute rail settles for 170, not for the table top.
+task automatic test_reenable_keeps_faulted_cluster();
+  int          faulted_code;
+  int          issues_before;
+  bit          faults      [NUM_CLUSTERS];
+  logic [31:0] rail;
+  set_max_cycles(10_000_000);
+  faulted_code = 170;
+  seq_prepare();
+  seq_fixed_all(100);
+  seq_enable();
+  seq_wait_settled();
+
+  // Late ack on a raise
+  seq_ack_late[3] = int'(seq_cfg.relock_cycles()) + 30_000;
+  seq_fixed_all(faulted_code);
+  while (freq_req[3] !== 1'b1) @(posedge clk);
+  wait_cycles(seq_cfg.relock_cycles() + 2000);
+  seq_clock_faults(faults);
+  if (!faults[3]) error("no clock fault on cluster 3 after its timeout");
+  seq_expect_irq(IRQ_BIT_CLK_FAULT, "CLK_FAULT");
+  while (freq_req[3] !== 1'b0 || freq_ack[3] !== 1'b0) @(posedge clk);
+  seq_ack_late[3] = 0;
+
+  // The others fall below the faulted cluster
+  seq_fixed_all(120);
+  seq_wait_settled();
+  seq_check_settled("cluster 3 faulted");
+  seq_expect_cluster("before the disable", 3, faulted_code, 1'b1);
+
+  seq_disable();
+  seq_check_settled("disabled", 1'b1);
+  seq_expect_cluster("disabled", 3, faulted_code, 1'b1);
+  seq_expect_status(STATUS_PARTIAL_SAFE, 1'b1, "PARTIAL_SAFE");
+
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("enabled again");
+  seq_expect_cluster("enabled again", 3, faulted_code, 1'b1);
+  seq_expect_status(STATUS_PARTIAL_SAFE, 1'b0, "PARTIAL_SAFE");
+  apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[23:16]) != seq_cfg.compute_code_for(faulted_code) ||
+      int'(rail[7:0]) != seq_cfg.compute_code_for(faulted_code)) begin
+    error($sformatf("compute rail at %0d with target %0d, cluster 3 at %0d needs %0d", rail[7:0],
+                    rail[23:16], faulted_code, seq_cfg.compute_code_for(faulted_code)));
+  end
+
+  // Nothing moves while the fault holds
+  issues_before = seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE);
+  wait_us(100);
+  if (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) != issues_before) begin
+    error("compute rail commanded again with the grants unchanged");
+  end
+
+  seq_fault_clear();
+  seq_wait_settled();
+  seq_expect_cluster("after the fault clear", 3, 120, 1'b0);
+  seq_check_settled("after the fault clear");
+endtask
+
+// Cluster 5 never answers a raise to 180, times out and is disabled with its
+// request still high while the others run at 120. In the quiet period of the
+// re-enable a stray clock ack and a stray regulator ack are ignored, and the
+// ack of cluster 5 is taken.
+task automatic test_quiet_period_faulted_ack();
+  int          clk_unexp_before;
+  int          reg_unexp_before;
+  int          count_now;
+  int          codes_before[NUM_CLUSTERS];
+  int          codes_now   [NUM_CLUSTERS];
+  bit          faults      [NUM_CLUSTERS];
+  logic [31:0] rail_before;
+  logic [31:0] rail_now;
+  logic [31:0] ctrl;
+  logic [31:0] irq_status;
+  longint      enabled_at;
+  longint      quiet_end;
+  set_max_cycles(10_000_000);
+  seq_prepare();
+  apb_write_ok(ADDR_QUIET, (32'h4 << 16) | 32'(SEQ_LONG_QUIET));
+  seq_cfg.quiet = SEQ_LONG_QUIET;
+  seq_fixed_all(100);
+  seq_enable();
+  seq_wait_settled();
+
+  // Raise left unanswered
+  seq_no_ack[5] = 1'b1;
+  seq_fixed_all(180);
+  while (freq_req[5] !== 1'b1) @(posedge clk);
+  wait_cycles(seq_cfg.relock_cycles() + 2000);
+  seq_clock_faults(faults);
+  if (!faults[5]) error("no clock fault on cluster 5 after its timeout");
+  seq_expect_irq(IRQ_BIT_CLK_FAULT, "CLK_FAULT");
+  seq_fixed_all(120);
+  seq_wait_settled(SEQ_SETTLE_LIMIT, 8'h20);
+  seq_check_settled("cluster 5 faulted");
+
+  // Disable with the request open
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_SAFE);
+  seq_ctrl(1'b0, 1'b0);
+  seq_wait_settled(SEQ_SETTLE_LIMIT, 8'h20);
+  seq_expect_state("disabled", 1'b0, 1'b0, 1'b0, 1'b1);
+  seq_check_settled("disabled", 1'b1);
+  seq_expect_status(STATUS_PARTIAL_SAFE, 1'b1, "PARTIAL_SAFE");
+  if (freq_req[5] !== 1'b1) error("request of cluster 5 fell without an ack");
+  seq_counter(ADDR_CLK_UNEXP, 0, clk_unexp_before);
+  seq_counter(ADDR_REG_UNEXP, RAIL_COMPUTE, reg_unexp_before);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_UNEXP_ACK);
+
+  // Re-enable
+  seq_ref.start_up();
+  apb_read_ok(ADDR_CTRL, ctrl);
+  apb_write_ok(ADDR_CTRL, ctrl | (32'h1 << CTRL_EN));
+  enabled_at      = cycle_count;
+  quiet_end       = enabled_at + seq_cfg.quiet_cycles();
+  seq_quiet_until = quiet_end;
+  seq_quiet_watch = 1'b1;
+  wait_cycles(8);
+  seq_expect_state("quiet period", 1'b1, 1'b0, 1'b1, 1'b1);
+  seq_read_codes(ADDR_FCODE_ACK0, codes_before);
+  apb_read_ok(ADDR_RAIL_STATUS, rail_before);
+
+  // Stray acks on an idle channel and on the compute rail
+  seq_pulse_freq_ack(1, 4);
+  seq_pulse_reg_ack(RAIL_COMPUTE);
+  wait_cycles(16);
+  seq_read_codes(ADDR_FCODE_ACK0, codes_now);
+  foreach (codes_now[c]) begin
+    if (codes_now[c] != codes_before[c]) begin
+      error($sformatf("stray ack in the quiet period moved cluster %0d from %0d to %0d", c,
+                      codes_before[c], codes_now[c]));
+    end
+  end
+  apb_read_ok(ADDR_RAIL_STATUS, rail_now);
+  if (rail_now[15:0] !== rail_before[15:0]) begin
+    error($sformatf("stray regulator ack moved RAIL_STATUS codes from 0x%04h to 0x%04h",
+                    rail_before[15:0], rail_now[15:0]));
+  end
+
+  // The faulted channel takes its own ack
+  seq_no_ack[5] = 1'b0;
+  for (int i = 0; i < 64 && freq_req[5] === 1'b1; i++) @(posedge clk);
+  if (freq_req[5] !== 1'b0) error("request of cluster 5 still high after its ack");
+  wait_cycles(8);
+  seq_expect_status(STATUS_QUIET, 1'b1, "QUIET");
+  seq_read_codes(ADDR_FCODE_ACK0, codes_now);
+  foreach (codes_now[c]) begin
+    if (c == 5 && codes_now[c] != 180) begin
+      error($sformatf("cluster 5 at %0d after its ack in the quiet period, expected 180",
+                      codes_now[c]));
+    end else if (c != 5 && codes_now[c] != codes_before[c]) begin
+      error($sformatf("cluster %0d moved from %0d to %0d in the quiet period", c,
+                      codes_before[c], codes_now[c]));
+    end
+  end
+  seq_clock_faults(faults);
+  if (!faults[5]) error("clock fault of cluster 5 cleared by its late ack");
+  seq_counter(ADDR_CLK_UNEXP, 0, count_now);
+  if (count_now != clk_unexp_before) begin
+    error($sformatf("CLK_UNEXP went from %0d to %0d in the quiet period", clk_unexp_before,
+                    count_now));
+  end
+  seq_counter(ADDR_REG_UNEXP, RAIL_COMPUTE, count_now);
+  if (count_now != reg_unexp_before) begin
+    error($sformatf("REG_UNEXP compute went from %0d to %0d in the quiet period",
+                    reg_unexp_before, count_now));
+  end
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_BIT_UNEXP_ACK]) error("IRQ_STATUS.UNEXP_ACK set in the quiet period");
+  if (cycle_count >= quiet_end) error("quiet-period stimulus ran past the shortest quiet period");
+
+  // Running with cluster 5 held by its fault
+  enable_and_wait_running();
+  seq_quiet_watch = 1'b0;
+  seq_expect_state("running", 1'b1, 1'b1, 1'b0, 1'b0);
+  seq_wait_settled();
+  seq_check_settled("running");
+  seq_expect_cluster("running", 5, 180, 1'b1);
+  seq_counter(ADDR_CLK_UNEXP, 0, count_now);
+  if (count_now != clk_unexp_before) error("CLK_UNEXP counted after the quiet period");
+
+  seq_fault_clear();
+  seq_wait_settled();
+  seq_expect_cluster("after the fault clear", 5, 120, 1'b0);
+  seq_check_settled("after the fault clear");
+endtask
+
+// ============================================================================
+// Goal and wanted code
+// ============================================================================
+// After an enable every VCO code is unknown, so a request below 128 counts
+// one code above itself. With FIXED exactly on an entry the rail target must
+// cover that code, or the raise waits for a rail that never rises. The
+// second entry is raised from the first, with the VCO codes still unknown.
+task automatic test_grant_on_entry_unknown_vco();
+  int          entries[2];
+  int          grant;
+  longint      bound;
+  longint      start;
+  logic [31:0] rail;
+  bit          faults [NUM_CLUSTERS];
+  set_max_cycles(6_000_000);
+  entries = '{6, 10};
+  seq_prepare();
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("start-up");
+
+  foreach (entries[n]) begin
+    grant = seq_cfg.vf_fcode[RAIL_COMPUTE][entries[n]];
+    if (grant >= 128) error($sformatf("entry %0d at %0d is not below 128", entries[n], grant));
+    apb_read_ok(ADDR_RAIL_STATUS, rail);
+    bound = seq_raise_bound(int'(rail[7:0]), seq_cfg.compute_code_for(grant + 1));
+    seq_fixed_all(grant);
+    start = cycle_count;
+    while (!seq_all_at(grant) && cycle_count - start < bound) @(posedge clk);
+    if (!seq_all_at(grant)) begin
+      error($sformatf("clusters not at the grant %0d within %0d cycles", grant, bound));
+    end
+    metric($sformatf("seq_entry_%0d_raise", entries[n]), real'(cycle_count - start), "cycles",
+           real'(bound));
+    seq_wait_settled();
+    seq_check_settled($sformatf("grant %0d", grant));
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (seq_ref.vco_known[c]) error($sformatf("cluster %0d VCO code known to the model", c));
+    end
+    apb_read_ok(ADDR_RAIL_STATUS, rail);
+    if (int'(rail[23:16]) != seq_cfg.compute_code_for(grant + 1)) begin
+      error($sformatf("compute target %0d for grant %0d, the wanted code %0d needs %0d",
+                      rail[23:16], grant, grant + 1, seq_cfg.compute_code_for(grant + 1)));
+    end
+  end
+  seq_clock_faults(faults);
+  foreach (faults[c]) if (faults[c]) error($sformatf("clock fault on cluster %0d", c));
+  if (seq_ref.count(SEQ_REG_RETRY, RAIL_COMPUTE) != 0) error("compute command retried");
+endtask
+
+// A table topping out below 128 with FIXED at the top: with the VCO codes
+// unknown the grant would run one code above the table, so every cluster
+// settles one code lower and stays there. FIXED at 255 clips to the same grant.
+task automatic test_grant_at_table_top_below_128();
+  int        top;
+  int        grants        [NUM_CLUSTERS];
+  int        acks          [NUM_CLUSTERS];
+  int        requests_seen [NUM_CLUSTERS];
+  int        issues_seen   [NUM_RAILS];
+  int        settings      [2];
+  set_max_cycles(8_000_000);
+  seq_prepare_tables(seq_low_table(), default_vf_table(), SEQ_LOW_FCODE_BASE);
+  top = seq_cfg.table_top();
+  seq_clock_start(top);
+  if (top >= 128) error($sformatf("table top %0d is not below 128", top));
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("start-up");
+
+  settings = '{top, 255};
+  foreach (settings[n]) begin
+    seq_fixed_all(settings[n]);
+    seq_wait_settled();
+    seq_check_settled($sformatf("FIXED %0d", settings[n]));
+    seq_read_codes(ADDR_GRANT0, grants);
+    seq_read_codes(ADDR_FCODE_ACK0, acks);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (grants[c] != top) begin
+        error($sformatf("FIXED %0d: grant of cluster %0d is %0d, table top %0d", settings[n], c,
+                        grants[c], top));
+      end
+      if (acks[c] != top - 1) begin
+        error($sformatf("FIXED %0d: cluster %0d at %0d, expected %0d", settings[n], c, acks[c],
+                        top - 1));
+      end
+    end
+
+    // No request or command while nothing changes
+    foreach (requests_seen[c]) requests_seen[c] = seq_ref.count(SEQ_CLK_REQ, c);
+    foreach (issues_seen[r]) issues_seen[r] = seq_ref.count(SEQ_REG_ISSUE, r);
+    wait_us(200);
+    foreach (requests_seen[c]) begin
+      if (seq_ref.count(SEQ_CLK_REQ, c) != requests_seen[c]) begin
+        error($sformatf("FIXED %0d: cluster %0d requested %0d more times at its goal",
+                        settings[n], c, seq_ref.count(SEQ_CLK_REQ, c) - requests_seen[c]));
+      end
+    end
+    foreach (issues_seen[r]) begin
+      if (seq_ref.count(SEQ_REG_ISSUE, r) != issues_seen[r]) begin
+        error($sformatf("FIXED %0d: rail %0d commanded again at rest", settings[n], r));
+      end
+    end
+  end
+  if (u_plant.u_invariants.total_violations() != 0) error("invariant violated at the table top");
+endtask
+
+// Every cluster relocks to an odd VCO code V and hops to V >> 1, which runs
+// at V / 2, half a code above its code. It then hops down to V >> 2 and is
+// granted V >> 1 again: that raise is a hop whose effective code lies in the
+// next table entry, so the rail target must cover it. The last raise, to
+// the code V / 2 rounds up to, is a relock. The safe code is lowered so that
+// V >> 2 can be granted.
+task automatic test_hop_odd_vco_then_raise();
+  int vco_codes  [NUM_CLUSTERS];
+  int codes      [NUM_CLUSTERS];
+  int hops_before[NUM_CLUSTERS];
+  int shifts     [3];
+  vf_table_t entries;
+  set_max_cycles(10_000_000);
+  vco_codes = '{201, 213, 177, 237, 189, 225, 249, 203};
+  entries = seq_compute_table();
+  seq_prepare_tables(entries, entries, SEQ_HOP_SAFE_FCODE);
+  seq_write_fixed(vco_codes);
+  commit_and_wait();
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("at the odd VCO codes");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (u_plant.vco_code[c] != vco_codes[c]) begin
+      error($sformatf("cluster %0d VCO at %0d, not %0d", c, u_plant.vco_code[c], vco_codes[c]));
+    end
+  end
+
+  // Hops: down by one, down by two, back up to one
+  shifts = '{1, 2, 1};
+  foreach (shifts[n]) begin
+    foreach (codes[c]) begin
+      codes[c]       = vco_codes[c] >> shifts[n];
+      hops_before[c] = seq_hop_count[c];
+    end
+    seq_write_fixed(codes);
+    commit_and_wait();
+    seq_wait_settled();
+    seq_check_settled($sformatf("after hop %0d to V >> %0d", n, shifts[n]));
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      seq_expect_cluster($sformatf("after hop %0d", n), c, codes[c], 1'b0);
+      if (seq_hop_count[c] != hops_before[c] + 1 || u_plant.vco_code[c] != vco_codes[c]) begin
+        error($sformatf("cluster %0d reached %0d with %0d hops and VCO %0d", c, codes[c],
+                        seq_hop_count[c] - hops_before[c], u_plant.vco_code[c]));
+      end
+    end
+  end
+
+  // Relock to the rounded-up code
+  foreach (codes[c]) codes[c] = (vco_codes[c] + 1) >> 1;
+  seq_write_fixed(codes);
+  commit_and_wait();
+  seq_wait_settled();
+  seq_check_settled("after the raise");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    seq_expect_cluster("after the raise", c, codes[c], 1'b0);
+    if (u_plant.vco_code[c] != codes[c]) begin
+      error($sformatf("cluster %0d VCO at %0d after the raise, expected a relock to %0d", c,
+                      u_plant.vco_code[c], codes[c]));
+    end
+  end
+  if (u_plant.u_invariants.total_violations() != 0) error("invariant violated around the hops");
+endtask
+
+// ============================================================================
 // Random
 // ============================================================================
 task automatic test_seq_random(input int seed);
@@ -777,6 +1261,11 @@ task automatic run_seq_test(input string name, output bit found);
     "small_urgent_cut_bridge":            test_small_urgent_cut_bridge();
     "cap_lowered_during_raise":           test_cap_lowered_during_raise();
     "r3_max_current":                     test_r3_max_current();
+    "reenable_keeps_faulted_cluster":     test_reenable_keeps_faulted_cluster();
+    "quiet_period_faulted_ack":           test_quiet_period_faulted_ack();
+    "grant_on_entry_unknown_vco":         test_grant_on_entry_unknown_vco();
+    "grant_at_table_top_below_128":       test_grant_at_table_top_below_128();
+    "hop_odd_vco_then_raise":             test_hop_odd_vco_then_raise();
     default: begin
       if ($sscanf(name, "seq_random_%d", seed) == 1) test_seq_random(seed);
       else found = 1'b0;
