@@ -509,6 +509,41 @@ task automatic test_reg_retries_exhausted_safe();
   seq_check_settled("after fault clear");
 endtask
 
+// A command that times out in the safe point is a final fault
+task automatic test_reg_final_fault_in_safe();
+  int issues_at_fault;
+  set_max_cycles(12_000_000);
+  seq_prepare();
+  seq_enable();
+  seq_wait_settled();
+  seq_fixed_all(180);
+  seq_wait_settled();
+
+  // Compute regulator silent, then the firmware safe point lowers the rail
+  u_plant.u_reg_compute.no_ack = 1'b1;
+  seq_ctrl(1'b1, 1'b1);
+  wait_cycles((seq_cfg.retries + 2) * seq_raise_timeout(0, 255));
+  seq_expect_status(STATUS_REG_FAULT + RAIL_COMPUTE, 1'b1, "REG_FAULT compute");
+  seq_expect_status(STATUS_REG_FAULT + RAIL_UNCORE, 1'b0, "REG_FAULT uncore");
+  seq_expect_irq(IRQ_BIT_REG_FAULT, "REG_FAULT");
+
+  // The faulted rail gets nothing more, even after the safe request is gone
+  issues_at_fault = seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE);
+  seq_ctrl(1'b1, 1'b0);
+  wait_cycles(4 * seq_raise_timeout(0, 255));
+  if (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) != issues_at_fault) begin
+    error("a command went to a rail with a final fault");
+  end
+  seq_expect_status(STATUS_REG_FAULT + RAIL_COMPUTE, 1'b1, "REG_FAULT compute held");
+
+  // Regulator back and fault cleared
+  u_plant.u_reg_compute.no_ack = 1'b0;
+  wait_cycles(seq_cfg.drain_cycles() + seq_raise_timeout(0, 255));
+  seq_fault_clear();
+  seq_wait_settled();
+  seq_expect_status(STATUS_REG_FAULT + RAIL_COMPUTE, 1'b0, "REG_FAULT compute after clear");
+endtask
+
 // A late first ack and a retry, then a further raise (design review R9)
 task automatic test_reg_r9_late_ack_then_raise();
   logic [31:0] rail;
@@ -1250,6 +1285,7 @@ task automatic run_seq_test(input string name, output bit found);
     "enable_disable_under_traffic":       test_enable_disable_under_traffic();
     "reg_timeout_retry_ok":               test_reg_timeout_retry_ok();
     "reg_retries_exhausted_safe":         test_reg_retries_exhausted_safe();
+    "reg_final_fault_in_safe":            test_reg_final_fault_in_safe();
     "reg_r9_late_ack_then_raise":         test_reg_r9_late_ack_then_raise();
     "reg_retry_one_ack_lost":             test_reg_retry_one_ack_lost();
     "reset_mid_relock_enable_next_cycle": test_reset_mid_relock_enable_next_cycle();
