@@ -23,6 +23,7 @@ class power_config;
   int step_max;
   int rise_us;
   int ceil_floor;
+  int fall_us;
 
   // Register reset values
   function new();
@@ -50,6 +51,7 @@ class power_config;
     step_max     = 8;
     rise_us      = 4;
     ceil_floor   = 'h10;
+    fall_us      = 4;
   endfunction
 
   function power_config copy();
@@ -72,6 +74,7 @@ class power_config;
     other.step_max     = step_max;
     other.rise_us      = rise_us;
     other.ceil_floor   = ceil_floor;
+    other.fall_us      = fall_us;
     return other;
   endfunction
 
@@ -105,7 +108,7 @@ class power_config;
   endfunction
 
   function bit [31:0] ceil_cfg_word();
-    return {8'h0, ceil_floor[7:0], rise_us[7:0], step_max[3:0], step_shift[3:0]};
+    return {fall_us[7:0], ceil_floor[7:0], rise_us[7:0], step_max[3:0], step_shift[3:0]};
   endfunction
 endclass
 
@@ -144,11 +147,14 @@ class power_model;
   int          window         [3];
   longint      i_acc;
   int          i_count;
+  int          count_at_commit [3];
   int          i_filt;
   int          headroom;
   int          tightest;
   int          i_headroom;
   int          lambda;
+  int          lambda_base;
+  longint      lambda_error;
 
   // Ceiling channels: three windows and the current
   int          overshoot      [4];
@@ -163,6 +169,7 @@ class power_model;
   int          ceiling;
   bit          ceil_active;
   int          rise_count;
+  int          since_fall;
   int          activations;
   int          releases;
 
@@ -195,9 +202,10 @@ class power_model;
       stale_events[r] = 0;
     end
     for (int w = 0; w < 3; w++) begin
-      acc[w]    = 0;
-      count[w]  = 0;
-      window[w] = 0;
+      acc[w]             = 0;
+      count[w]           = 0;
+      count_at_commit[w] = 0;
+      window[w]          = 0;
     end
     for (int n = 0; n < 4; n++) begin
       overshoot[n] = 0;
@@ -213,6 +221,7 @@ class power_model;
     ceiling        = NO_LIMIT;
     ceil_active    = 1'b0;
     rise_count     = 0;
+    since_fall     = 0;
     activations    = 0;
     releases       = 0;
     power_due      = 1'b0;
@@ -221,6 +230,8 @@ class power_model;
     i_count        = 0;
     i_filt         = 0;
     lambda         = 0;
+    lambda_base    = 0;
+    lambda_error   = 0;
     enabled        = 1'b0;
     commit_waiting = 1'b0;
     cfg            = new();
@@ -290,6 +301,7 @@ class power_model;
     if (epoch_tick && commit_waiting) begin
       cfg            = staged;
       commit_waiting = 1'b0;
+      restart_windows();
       if (!enabled) begin
         lambda = cfg.lambda_min;
       end
@@ -372,6 +384,17 @@ class power_model;
     i_headroom = cfg.ilimit - i_filt;
   endfunction
 
+  // The power of the commit's own microsecond opens the new interval
+  function void restart_windows();
+    for (int w = 0; w < 3; w++) begin
+      count_at_commit[w] = count[w];
+      acc[w]             = 0;
+      count[w]           = 0;
+    end
+    i_acc   = 0;
+    i_count = 0;
+  endfunction
+
   function void limiter_step();
     int s;
     int sum;
@@ -403,15 +426,21 @@ class power_model;
     ceiling_step();
   endfunction
 
-  function void update_lambda();
+  // The lower clamp is applied first, so an empty range gives LAMBDA_MAX
+  static function int lambda_next(int base, longint error_value, int shift, int low, int high);
     longint next;
-    longint error_value;
-    error_value = longint'(window[tightest]) -
-                  (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
-    next = longint'(lambda) + (error_value >>> cfg.lambda_shift);
-    if (next < longint'(cfg.lambda_min)) next = longint'(cfg.lambda_min);
-    if (next > longint'(cfg.lambda_max)) next = longint'(cfg.lambda_max);
-    lambda = int'(next);
+    next = longint'(base) + (error_value >>> shift);
+    if (next < longint'(low)) next = longint'(low);
+    if (next > longint'(high)) next = longint'(high);
+    return int'(next);
+  endfunction
+
+  function void update_lambda();
+    lambda_base  = lambda;
+    lambda_error = longint'(window[tightest]) -
+                   (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
+    lambda = lambda_next(lambda_base, lambda_error, cfg.lambda_shift, cfg.lambda_min,
+                         cfg.lambda_max);
   endfunction
 
   // Over and hot flags of the four channels for this microsecond
@@ -477,6 +506,7 @@ class power_model;
     end
     ceil_active = 1'b0;
     ceiling     = NO_LIMIT;
+    since_fall  = 0;
     for (int n = 0; n < 4; n++) begin
       overshoot[n] = 0;
     end
@@ -488,7 +518,9 @@ class power_model;
     int base;
     int next;
     int rise_limit;
+    int fall_limit;
     rise_limit = (cfg.rise_us == 0) ? 1 : cfg.rise_us;
+    fall_limit = (cfg.fall_us == 0) ? 1 : cfg.fall_us;
 
     if (!enabled) begin
       release_ceiling();
@@ -496,7 +528,14 @@ class power_model;
       return;
     end
 
-    if (any_hot) begin
+    // Falls spaced by FALL_US
+    if (ceil_active && since_fall < 255) begin
+      since_fall++;
+    end
+
+    if (any_hot && ceil_active && since_fall < fall_limit) begin
+      rise_count = 0;
+    end else if (any_hot) begin
       base = ceil_active ? ceiling : highest_grant;
       next = base - fall_step();
       if (next < cfg.ceil_floor) begin
@@ -508,6 +547,7 @@ class power_model;
       ceiling     = next;
       ceil_active = 1'b1;
       rise_count  = 0;
+      since_fall  = 0;
     end else if (any_over) begin
       rise_count = 0;
     end else begin
@@ -530,6 +570,9 @@ class power_model;
   function void follow_ceiling(int seen_ceiling, bit seen_active);
     if (ceil_active && !seen_active) begin
       release_ceiling();
+    end
+    if (seen_active && seen_ceiling != ceiling) begin
+      since_fall = 0;
     end
     ceiling     = seen_ceiling;
     ceil_active = seen_active;

@@ -20,10 +20,19 @@ localparam int unsigned PWR_QUIET          = 'h100;
 localparam int unsigned PWR_OC_FCODE       = 100;
 localparam int unsigned PWR_OC_HOLD_US     = 8;
 localparam int unsigned PWR_CEIL_FLOOR     = 64;
+localparam int unsigned PWR_SHORT_US_DELAY = 17;
+localparam real         PWR_OVER_LIMIT     = 0.625;
+localparam real         PWR_OVER_LOW       = 0.70;
 localparam logic [31:0] PWR_MODE_DROOP_BITS = 32'h30;
 localparam real         PWR_UNIT_W         = 0.020;
 localparam real         PWR_STEADY_LIMIT   = 2.0;
 localparam real         PWR_RECOVERY_LIMIT = 2.0;
+
+// A cut shows in the sampled power up to 5 us after the fall: 2 us of relock,
+// two sensor samples 1 us apart before the median of three moves, and up to
+// 1 us to the next snapshot. Falls are spaced by that much, so that the next
+// fall is judged on a sample that already holds the last cut.
+localparam int unsigned PWR_FALL_US        = 5;
 
 // ============================================================================
 // Reference model and monitor
@@ -37,6 +46,7 @@ bit     pwr_monitor_on;
 bit     pwr_trace;
 bit     pwr_ceiling_check_on;
 int     pwr_compare_wait;
+int     pwr_compare_delay;
 int     pwr_since_tick;
 bit     pwr_running;
 bit     pwr_prev_oc_active;
@@ -58,6 +68,7 @@ initial begin
   pwr_trace            = $test$plusargs("PWR_TRACE");
   pwr_ceiling_check_on = 1'b0;
   pwr_compare_wait     = 0;
+  pwr_compare_delay    = PWR_COMPARE_DELAY;
   pwr_since_tick       = 0;
   pwr_running          = 1'b0;
   pwr_prev_oc_active   = 1'b0;
@@ -174,8 +185,9 @@ endtask
 // Cycle monitor on the sample pins
 // ----------------------------------------------------------------------------
 // Power valid has a fixed place after the tick. Every other output is
-// compared once per microsecond, PWR_COMPARE_DELAY cycles after the valid,
-// when the limiter pipeline has settled.
+// compared once per microsecond, pwr_compare_delay cycles after the valid,
+// when the limiter pipeline has settled. Tests with a short microsecond
+// shorten the delay so that the compare lands before the next valid.
 always @(posedge clk) begin
   int  v_code [2];
   int  i_code [2];
@@ -236,7 +248,7 @@ always @(posedge clk) begin
         end
         pwr_rail_checks++;
       end
-      pwr_compare_wait = PWR_COMPARE_DELAY;
+      pwr_compare_wait = pwr_compare_delay;
     end else if (pwr_compare_wait > 0) begin
       pwr_compare_wait--;
       if (pwr_compare_wait == 0) begin
@@ -293,6 +305,7 @@ function automatic void pwr_config_from_scenario();
   pwr_cfg.shift[2]   = 4;
   pwr_cfg.alpha[2]   = 2621;
   pwr_cfg.ceil_floor = PWR_CEIL_FLOOR;
+  pwr_cfg.fall_us    = PWR_FALL_US;
 endfunction
 
 task automatic pwr_write_limits(input power_config cfg);
@@ -319,14 +332,14 @@ task automatic pwr_commit(input power_config cfg);
   commit_and_wait();
 endtask
 
-// Samples are placed half a microsecond away from the controller's tick, so
-// that no sample meets a snapshot
-task automatic pwr_align_samples();
+// Samples are placed well away from the controller's tick, so that no
+// sample meets a snapshot
+task automatic pwr_align_samples(input int compute_offset = 200, input int uncore_offset = 210);
   int plant_phase;
   do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
   plant_phase = u_plant.cycle_in_us;
-  u_plant.u_sense_compute.phase_cycles = (plant_phase + 200) % CYCLES_PER_US;
-  u_plant.u_sense_uncore.phase_cycles  = (plant_phase + 210) % CYCLES_PER_US;
+  u_plant.u_sense_compute.phase_cycles = (plant_phase + compute_offset) % CYCLES_PER_US;
+  u_plant.u_sense_uncore.phase_cycles  = (plant_phase + uncore_offset) % CYCLES_PER_US;
 endtask
 
 task automatic pwr_enable();
@@ -992,6 +1005,469 @@ task automatic test_ceiling_start_release();
 endtask
 
 // ============================================================================
+// Limiter and timebase corner cases
+// ============================================================================
+// Uncore power that gives a total of the given units, on the straight line
+// through two measured points
+function automatic real pwr_uncore_for(input int total, input int total_a, input real watts_a,
+                                       input int total_b, input real watts_b);
+  return watts_a + real'(total - total_a) * (watts_b - watts_a) / real'(total_b - total_a);
+endfunction
+
+// The fast window lags far over a new limit while the sample is already well
+// under it, so the overshoot margin keeps the ceiling idle. After a disable
+// and enable the sample is placed in the band that only the old overshoot
+// would call hot.
+task automatic test_limit_overshoot_cleared_on_disable();
+  power_config limited;
+  real         base_w;
+  real         high_w;
+  int          base_total;
+  int          high_total;
+  int          limit;
+  int          guard;
+  int          stale_overshoot;
+  int          stale_edge;
+  int          band_us;
+  int          waited;
+  bit          activated;
+
+  pwr_setup("dv/tests/cases/pwr_overshoot.scn");
+  base_w = u_plant.scenario_real("uncore_w", 20.0);
+  high_w = u_plant.scenario_real("uncore_high_w", 48.0);
+  pwr_wait_us(100);
+  base_total             = pwr_model.total_pwr;
+  u_plant.uncore_power_w = high_w;
+  pwr_wait_us(400);
+  high_total = pwr_model.total_pwr;
+
+  // Limit well under the settled window
+  limit            = int'(real'(high_total) * PWR_OVER_LIMIT);
+  guard            = limit / 64;
+  limited          = pwr_cfg.copy();
+  limited.limit[0] = limit;
+  limited.guard[0] = guard;
+  pwr_write_limits(limited);
+
+  // Power drops a few microseconds before the commit's epoch tick
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  pwr_wait_us(PWR_EPOCH_US - 6);
+  u_plant.uncore_power_w = pwr_uncore_for(int'(real'(limit) * PWR_OVER_LOW), base_total, base_w,
+                                          high_total, high_w);
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  pwr_model.stage(limited);
+  do @(posedge clk); while (pwr_model.commit_waiting);
+  pwr_wait_us(6);
+
+  stale_overshoot = pwr_model.overshoot[WIN_FAST];
+  stale_edge      = limit - (stale_overshoot >> 2);
+  note($sformatf("limit %0d guard %0d, overshoot %0d before the disable, window %0d, total %0d",
+                 limit, guard, stale_overshoot, pwr_model.window[WIN_FAST],
+                 pwr_model.total_pwr));
+  if (pwr_model.activations != 0 || !pwr_model.over[WIN_FAST] || (stale_overshoot >> 2) <= guard)
+  begin
+    error("fast window not over its limit with a large overshoot and an idle ceiling");
+  end
+
+  // Disable with the overshoot held
+  apb_write_ok(ADDR_CTRL, 32'h0);
+  pwr_model.set_enabled(1'b0);
+  pwr_running = 1'b0;
+  waited      = 0;
+  while (pwr_model.window[WIN_FAST] > limit + 3 * guard && waited < 400) begin
+    @(pwr_us_done);
+    waited++;
+  end
+  if (pwr_model.window[WIN_FAST] > limit + 3 * guard) begin
+    error("fast window did not come down near its limit while disabled");
+  end
+
+  // Sample under the limit less the guard, above the old overshoot's edge
+  u_plant.uncore_power_w = pwr_uncore_for(limit - 2 * guard, base_total, base_w, high_total,
+                                          high_w);
+  band_us   = 0;
+  activated = 1'b0;
+  fork
+    pwr_enable();
+    repeat (120) begin
+      @(pwr_us_done);
+      if (pwr_model.enabled && pwr_model.over[WIN_FAST] && pwr_model.total_pwr > stale_edge &&
+          pwr_model.total_pwr <= limit - guard) begin
+        band_us++;
+      end
+      if (u_dut.limit_bus.ceil_active === 1'b1) begin
+        activated = 1'b1;
+      end
+    end
+  join
+  note($sformatf("%0d us enabled with the window over and the sample in the band", band_us));
+  if (band_us == 0) begin
+    error("sample never placed between the old overshoot's edge and the limit less the guard");
+  end
+  if (activated) begin
+    error("limiter ceiling activated after the enable, so the overshoot survived the disable");
+  end
+  pwr_finish_checks(600);
+endtask
+
+// lambda moves at every epoch tick under a fast limit at half the power. The
+// ceiling floor sits at the fixed point, so the ceiling leaves the grants
+// alone. The settings change at a commit, then the range is made empty, and
+// the last part runs disabled.
+task automatic pwr_expect_lambda(input int expected, input string when);
+  logic [31:0] value;
+  apb_read_ok(ADDR_LAMBDA, value);
+  if (value != 32'(expected)) begin
+    error($sformatf("%s: LAMBDA 0x%04h, expected 0x%04h", when, value, expected));
+  end
+endtask
+
+task automatic pwr_wait_epoch();
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  wait_cycles(8);
+endtask
+
+task automatic test_lambda_commit_uses_old_settings();
+  power_config settings;
+  power_config changed;
+  power_config empty;
+  power_config disabled;
+  int          with_new;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(200);
+
+  settings              = pwr_cfg.copy();
+  settings.limit[0]     = pwr_model.total_pwr / 2;
+  settings.guard[0]     = 0;
+  settings.ceil_floor   = PWR_FIXED_CODE;
+  settings.lambda_shift = 2;
+  pwr_commit(settings);
+  pwr_wait_us(4 * PWR_EPOCH_US);
+  if (pwr_model.lambda == 0) begin
+    error("lambda did not move under a limit at half the power");
+  end
+
+  // New shift and a tighter maximum, made at one epoch tick
+  changed              = settings.copy();
+  changed.lambda_shift = 8;
+  changed.lambda_max   = pwr_model.lambda + 1000;
+  pwr_write_limits(changed);
+  pwr_model.stage(changed);
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  do @(posedge clk); while (pwr_model.commit_waiting);
+  with_new = power_model::lambda_next(pwr_model.lambda_base, pwr_model.lambda_error,
+                                      changed.lambda_shift, changed.lambda_min,
+                                      changed.lambda_max);
+  if (with_new == pwr_model.lambda) begin
+    error("old and new lambda settings give the same update at the commit");
+  end
+  wait_cycles(8);
+  if (int'(u_dut.limit_bus.lambda) != pwr_model.lambda) begin
+    error($sformatf("lambda %0d at the commit's tick, %0d from the old settings, %0d from the new",
+                    u_dut.limit_bus.lambda, pwr_model.lambda, with_new));
+  end
+  pwr_expect_lambda(pwr_model.lambda, "commit's tick");
+  pwr_wait_epoch();
+  pwr_expect_lambda(pwr_model.lambda, "first tick under the new settings");
+
+  // Empty range
+  empty            = changed.copy();
+  empty.lambda_min = 'h4000;
+  empty.lambda_max = 'h2000;
+  pwr_commit(empty);
+  pwr_wait_epoch();
+  pwr_expect_lambda('h2000, "empty range");
+  pwr_wait_epoch();
+  pwr_expect_lambda('h2000, "empty range, second tick");
+
+  // Disabled, lambda at the present minimum
+  apb_write_ok(ADDR_CTRL, 32'h0);
+  pwr_model.set_enabled(1'b0);
+  pwr_running = 1'b0;
+  pwr_wait_us(3);
+  pwr_expect_lambda('h4000, "disabled");
+  disabled            = empty.copy();
+  disabled.lambda_min = 'h0123;
+  pwr_commit(disabled);
+  wait_cycles(8);
+  pwr_expect_lambda('h0123, "minimum committed while disabled");
+  pwr_wait_epoch();
+  pwr_expect_lambda('h0123, "epoch tick while disabled");
+  pwr_wait_us(20);
+  pwr_finish_checks(300);
+endtask
+
+// Drives an overcurrent pin high from the middle of cycle 0 and reads one
+// register whose setup phase is in cycle setup_cycle. The registered alert,
+// the overcurrent ceiling flag and irq are sampled in cycles 0 to 4.
+task automatic pwr_oc_pulse(input int rail, input addr_t addr, input int setup_cycle,
+                            output logic [31:0] data, output logic [4:0] registered,
+                            output logic [4:0] ceiling_on, output logic [4:0] irq_seen);
+  // Started on a rising edge, so that the bus has gone idle before the read
+  @(posedge clk);
+  fork
+    begin
+      repeat (setup_cycle) @(negedge clk);
+      apb_read_ok(addr, data);
+    end
+    begin
+      @(negedge clk);
+      oc_alert_inject[rail] = 1'b1;
+      for (int k = 0; k < 5; k++) begin
+        registered[k] = u_dut.telem_bus.oc_alert[rail];
+        ceiling_on[k] = u_dut.telem_bus.oc_active;
+        irq_seen[k]   = irq;
+        @(negedge clk);
+      end
+    end
+  join
+  // Released on a falling edge, clear of the sampling edge
+  wait_cycles(4);
+  @(negedge clk);
+  oc_alert_inject[rail] = 1'b0;
+endtask
+
+// Pin low until the hold has run out, then every status bit cleared
+task automatic pwr_oc_settle();
+  logic [31:0] status;
+  wait_us(longint'(PWR_OC_HOLD_US) + 3);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+  pwr_read_status(status);
+  if (status[STATUS_OC_ACTIVE] || status[STATUS_OC+:2] != 2'b00 || irq !== 1'b0) begin
+    error($sformatf("overcurrent state left before a pulse: STATUS 0x%08h irq %b", status, irq));
+  end
+endtask
+
+task automatic pwr_oc_expect(input int rail, input logic [4:0] registered,
+                             input logic [4:0] ceiling_on, input logic [4:0] irq_seen,
+                             input bit enabled_irq, input string label);
+  logic [4:0] ceiling_expected;
+  logic [4:0] irq_expected;
+  ceiling_expected = (rail == RAIL_COMPUTE) ? 5'b11110 : 5'b00000;
+  irq_expected     = enabled_irq ? 5'b11000 : 5'b00000;
+  if (registered !== 5'b11110 || ceiling_on !== ceiling_expected || irq_seen !== irq_expected) begin
+    error($sformatf("%s: cycles 4..0 registered alert %b ceiling %b irq %b, expected %b %b %b",
+                    label, registered, ceiling_on, irq_seen, 5'b11110, ceiling_expected,
+                    irq_expected));
+  end
+endtask
+
+task automatic test_oc_irq_timing();
+  logic [31:0] data;
+  logic [ 4:0] registered;
+  logic [ 4:0] ceiling_on;
+  logic [ 4:0] irq_seen;
+  int          irq_bit;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(100);
+  apb_write_ok(ADDR_IRQ_ENABLE, (32'h1 << IRQ_OC_COMPUTE) | (32'h1 << IRQ_OC_UNCORE));
+
+  for (int rail = 0; rail < NUM_RAILS; rail++) begin
+    irq_bit = (rail == RAIL_COMPUTE) ? IRQ_OC_COMPUTE : IRQ_OC_UNCORE;
+
+    // Interrupt status from the second cycle
+    pwr_oc_settle();
+    pwr_oc_pulse(rail, ADDR_IRQ_STATUS, 1, data, registered, ceiling_on, irq_seen);
+    pwr_oc_expect(rail, registered, ceiling_on, irq_seen, 1'b1, $sformatf("rail %0d", rail));
+    if (data[irq_bit]) begin
+      error($sformatf("rail %0d: IRQ_STATUS 0x%04h already set in the first cycle", rail, data));
+    end
+    pwr_oc_settle();
+    pwr_oc_pulse(rail, ADDR_IRQ_STATUS, 2, data, registered, ceiling_on, irq_seen);
+    if (!data[irq_bit] || data[IRQ_OC_COMPUTE+IRQ_OC_UNCORE-irq_bit]) begin
+      error($sformatf("rail %0d: IRQ_STATUS 0x%04h in the second cycle", rail, data));
+    end
+
+    // STATUS from the first cycle, not in the pin's own cycle
+    pwr_oc_settle();
+    pwr_oc_pulse(rail, ADDR_STATUS, 0, data, registered, ceiling_on, irq_seen);
+    if (data[STATUS_OC+rail] || data[STATUS_OC_ACTIVE]) begin
+      error($sformatf("rail %0d: STATUS 0x%08h shows the alert in the pin's cycle", rail, data));
+    end
+    pwr_oc_settle();
+    pwr_oc_pulse(rail, ADDR_STATUS, 1, data, registered, ceiling_on, irq_seen);
+    if (!data[STATUS_OC+rail] || data[STATUS_OC_ACTIVE] != (rail == RAIL_COMPUTE)) begin
+      error($sformatf("rail %0d: STATUS 0x%08h in the first cycle", rail, data));
+    end
+  end
+
+  // Overcurrent ceiling word from the first cycle
+  pwr_oc_settle();
+  pwr_oc_pulse(RAIL_COMPUTE, ADDR_CEILING, 1, data, registered, ceiling_on, irq_seen);
+  if (!data[24] || data[23:16] != 8'(PWR_OC_FCODE)) begin
+    error($sformatf("CEILING 0x%08h in the first cycle", data));
+  end
+
+  // Same timing while disabled
+  apb_write_ok(ADDR_CTRL, 32'h0);
+  pwr_model.set_enabled(1'b0);
+  pwr_running = 1'b0;
+  pwr_oc_settle();
+  apb_write_ok(ADDR_IRQ_ENABLE, 32'h0);
+  pwr_oc_pulse(RAIL_COMPUTE, ADDR_STATUS, 1, data, registered, ceiling_on, irq_seen);
+  pwr_oc_expect(RAIL_COMPUTE, registered, ceiling_on, irq_seen, 1'b0, "disabled");
+  if (!data[STATUS_OC+RAIL_COMPUTE] || !data[STATUS_OC_ACTIVE]) begin
+    error($sformatf("disabled: STATUS 0x%08h in the first cycle", data));
+  end
+  pwr_oc_settle();
+  pwr_oc_pulse(RAIL_COMPUTE, ADDR_IRQ_STATUS, 2, data, registered, ceiling_on, irq_seen);
+  if (!data[IRQ_OC_COMPUTE]) begin
+    error($sformatf("disabled: IRQ_STATUS 0x%04h in the second cycle", data));
+  end
+  pwr_oc_settle();
+  pwr_finish_checks(100);
+endtask
+
+// The timebase runs at the programmed value, or at 20 cycles for anything
+// below 20. Rail power, windows and the exact per-microsecond compare then run
+// every 20 cycles while the sensors still sample every 400. Every period used
+// divides 400, so the samples can be kept in the middle of a microsecond.
+task automatic pwr_check_us_rate(input int programmed, input power_config settings);
+  logic [31:0] stamp_start;
+  logic [31:0] stamp_end;
+  logic [31:0] epochs_start;
+  logic [31:0] epochs_end;
+  int          period;
+  int          ticks;
+  int          rail_checks;
+  int          last_window;
+  int          before_step;
+  int          waited;
+  longint      last_tick;
+
+  period = (programmed < 20) ? 20 : programmed;
+  apb_write_ok(ADDR_TIMEBASE, (32'(PWR_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
+                              (32'(programmed) << TIMEBASE_CPU_LSB));
+  pwr_commit(settings);
+  wait_cycles(2 * period);
+  pwr_align_samples(period / 2, period / 2 + 1);
+
+  // Tick spacing, TIMESTAMP and EPOCH_COUNT over 200 microseconds
+  rail_checks = pwr_rail_checks;
+  ticks       = 0;
+  last_tick   = -1;
+  apb_read_ok(ADDR_TIMESTAMP, stamp_start);
+  apb_read_ok(ADDR_EPOCH_COUNT, epochs_start);
+  fork
+    wait_cycles(200 * period);
+    repeat (200 * period) begin
+      @(posedge clk);
+      if (u_dut.tick_bus.us_tick === 1'b1) begin
+        if (last_tick >= 0 && cycle_count - last_tick != longint'(period)) begin
+          error($sformatf("CYCLES_PER_US %0d: ticks %0d cycles apart, expected %0d", programmed,
+                          cycle_count - last_tick, period));
+        end
+        last_tick = cycle_count;
+        ticks++;
+      end
+    end
+  join
+  apb_read_ok(ADDR_TIMESTAMP, stamp_end);
+  apb_read_ok(ADDR_EPOCH_COUNT, epochs_end);
+  if (stamp_end - stamp_start != 32'(ticks)) begin
+    error($sformatf("CYCLES_PER_US %0d: TIMESTAMP moved %0d over %0d ticks", programmed,
+                    stamp_end - stamp_start, ticks));
+  end
+  if (ticks < 199 || ticks > 201) begin
+    error($sformatf("CYCLES_PER_US %0d: %0d ticks in %0d cycles", programmed, ticks,
+                    200 * period));
+  end
+  if (epochs_end - epochs_start < 32'(ticks / PWR_EPOCH_US - 1) ||
+      epochs_end - epochs_start > 32'(ticks / PWR_EPOCH_US + 1)) begin
+    error($sformatf("CYCLES_PER_US %0d: EPOCH_COUNT moved %0d over %0d ticks", programmed,
+                    epochs_end - epochs_start, ticks));
+  end
+  if (pwr_rail_checks - rail_checks < ticks - 1) begin
+    error($sformatf("CYCLES_PER_US %0d: %0d rail powers in %0d ticks", programmed,
+                    pwr_rail_checks - rail_checks, ticks));
+  end
+
+  // Fast window moves every microsecond once an uncore step reaches the sample
+  before_step            = pwr_model.total_pwr;
+  u_plant.uncore_power_w = u_plant.uncore_power_w + 10.0;
+  waited                 = 0;
+  while (pwr_model.total_pwr - before_step < 400 && waited < 200) begin
+    @(pwr_us_done);
+    waited++;
+  end
+  if (pwr_model.total_pwr - before_step < 400) begin
+    error($sformatf("CYCLES_PER_US %0d: uncore step never reached the total power",
+                    programmed));
+  end
+  last_window = int'(u_dut.limit_bus.window[WIN_FAST]);
+  repeat (60) begin
+    @(pwr_us_done);
+    if (int'(u_dut.limit_bus.window[WIN_FAST]) == last_window) begin
+      error($sformatf("CYCLES_PER_US %0d: fast window held at %0d for a microsecond",
+                      programmed, last_window));
+    end
+    last_window = int'(u_dut.limit_bus.window[WIN_FAST]);
+  end
+endtask
+
+task automatic test_cycles_per_us_floor();
+  power_config settings;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(50);
+
+  // Sensors keep their own 400-cycle period, so staleness is stretched
+  settings          = pwr_cfg.copy();
+  settings.stale_us = 255;
+  pwr_compare_delay = PWR_SHORT_US_DELAY;
+  pwr_check_us_rate(4, settings);
+  pwr_check_us_rate(10, settings);
+  pwr_check_us_rate(25, settings);
+  pwr_finish_checks(900);
+endtask
+
+// A lowered SHIFT committed in the middle of an interval starts a new
+// interval at the commit, so no mean is taken over the old samples
+task automatic test_window_restart_on_commit();
+  power_config settings;
+  power_config lowered;
+  int          highest;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  settings          = pwr_cfg.copy();
+  settings.shift[1] = 3;
+  settings.shift[2] = 6;
+  pwr_commit(settings);
+  pwr_wait_us(250);
+
+  lowered          = settings.copy();
+  lowered.shift[1] = 0;
+  lowered.shift[2] = 1;
+  pwr_commit(lowered);
+  for (int w = WIN_MID; w <= WIN_SLOW; w++) begin
+    if (pwr_model.count_at_commit[w] < 2) begin
+      error($sformatf("window %0d at sample %0d of its interval at the commit", w,
+                      pwr_model.count_at_commit[w]));
+    end
+  end
+
+  highest = pwr_max_total;
+  repeat (100) begin
+    @(pwr_us_done);
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (int'(u_dut.limit_bus.window[w]) > highest) begin
+        error($sformatf("window %0d at %0d, above every sample (highest %0d)", w,
+                        u_dut.limit_bus.window[w], highest));
+      end
+    end
+    highest = pwr_max_total;
+  end
+
+  // Back to a longer interval, again in the middle of one
+  pwr_wait_us(33);
+  pwr_commit(settings);
+  pwr_wait_us(200);
+  pwr_finish_checks(500);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_power_test(input string name, output bit found);
@@ -1009,6 +1485,11 @@ task automatic run_power_test(input string name, output bit found);
     "unequal_rail_gains_full_scale": test_unequal_rail_gains_full_scale();
     "limiter_enable_fraction":       test_limiter_enable_fraction();
     "ceiling_start_release":         test_ceiling_start_release();
+    "limit_overshoot_cleared_on_disable": test_limit_overshoot_cleared_on_disable();
+    "lambda_commit_uses_old_settings": test_lambda_commit_uses_old_settings();
+    "oc_irq_timing":                 test_oc_irq_timing();
+    "cycles_per_us_floor":           test_cycles_per_us_floor();
+    "window_restart_on_commit":      test_window_restart_on_commit();
     default: begin
       if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
         seed = name.substr(13, name.len() - 1).atoi();
