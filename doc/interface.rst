@@ -740,7 +740,8 @@ the cycle after it rises. The uncore alert has no other effect.
 -----------
 
 With T the cycle of a µs tick, the medians' snapshot is taken in cycle T and
-the power valid is high in cycle T + 5. The registered overcurrent alert and the
+the power valid is high in cycle T + 5. The snapshot includes every sample
+whose valid was in cycle T − 1 or earlier, and not a sample in cycle T. The registered overcurrent alert and the
 overcurrent ceiling follow the pin by one cycle. The overcurrent ceiling does
 not depend on CTRL.EN. The interrupt status bit of a
 rising alert is set at the edge after the registered alert rises, so it reads
