@@ -169,3 +169,72 @@ from its first version.
        check and in the rail target, and at the code plus one while the VCO
        code is unknown and the code is below 128.
      - ``hop_inexact_vco``.
+
+3 RTL review
+============
+
+The RTL of the sequencer, arbiter, register file, telemetry, limiter and
+timebase was read against the specification, and each fault below was shown
+with a directed simulation before it was fixed. The last column names the
+regression test that now holds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - With the VCO code unknown, a grant exactly at a table entry below 128
+       was never reached: its effective code is one above, and the rail target
+       covered only the grant.
+     - High
+     - The sequencer publishes each channel's wanted code and the arbiter
+       covers it. At the table top the channel aims one code lower.
+     - ``grant_on_entry_unknown_vco``, ``grant_at_table_top_below_128``,
+       ``hop_odd_vco_then_raise``
+   * - D2
+     - A re-enable set a faulted, idle cluster to the table top, and the
+       compute rail was raised to the top entry for it.
+     - High
+     - A cluster with a clock fault keeps its codes at an enable.
+     - ``reenable_keeps_faulted_cluster``
+   * - D3
+     - The specification ignored every acknowledge in the quiet period, but a
+       faulted channel whose own request is still high must take its own, or
+       the quiet period never ends.
+     - Medium
+     - The exception is specified, and other acknowledges stay ignored.
+     - ``quiet_period_faulted_ack``
+   * - D4
+     - A limiter channel's overshoot survived a disable, so after a re-enable
+       the ceiling fell on a stale margin.
+     - High
+     - Overshoots are cleared while disabled.
+     - ``limit_overshoot_cleared_on_disable``
+   * - D5
+     - λ at a commit's epoch tick used the new LAMBDA_SHIFT and range.
+     - High
+     - The settings are taken with the error term at the tick.
+     - ``lambda_commit_uses_old_settings``
+   * - D6
+     - A SHIFT lowered by a commit mid-interval averaged samples of the old
+       interval and the window jumped above every sample.
+     - Low
+     - A commit restarts every window's count and sum.
+     - ``window_restart_on_commit``
+   * - D7
+     - Below about 16 cycles per µs, µs ticks found the telemetry and
+       limiter sequences busy and were dropped.
+     - Low
+     - CYCLES_PER_US below 20 acts as 20.
+     - ``cycles_per_us_floor``
+   * - D8
+     - The ceiling fell every µs for the 5 µs a cut takes to reach the
+       sample, and steady power sat 14.5 % under the cap.
+     - Medium
+     - CEIL_CFG.FALL_US spaces the falls. The tests use 5 µs, and the mean
+       is 2.5 % under the cap.
+     - ``cap_steady``, ``cap_step``, ``workload_step``
