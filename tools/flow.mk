@@ -17,7 +17,7 @@ REQUIRE_TOOL = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found
 .PHONY: tools-check
 tools-check:
 	@status=0; \
-	  for tool in $(VERILATOR) $(SLANG) $(POPPY) $(GATESYN) $(PYTHON); do \
+	  for tool in $(VERILATOR) $(SLANG) $(POPPY) $(GATESYN) $(PYTHON) yosys eqy; do \
 	    if command -v $$tool >/dev/null 2>&1; then \
 	      echo "found $$tool: $$($$tool --version 2>&1 | head -1)"; \
 	    else \
