@@ -139,6 +139,9 @@ class power_model;
   int          snap_v         [2];
   int          snap_i         [2];
   int          stale_events   [2];
+  int          edge_moves     [2];
+  int          tick_moves     [2];
+  bit          tick_sample    [2];
 
   // Limiter
   int          total_pwr;
@@ -163,6 +166,7 @@ class power_model;
   int          excess;
   bit          any_hot;
   bit          any_over;
+  bit          fell;
 
   // Ceiling
   int          highest_grant;
@@ -200,6 +204,9 @@ class power_model;
       snap_v[r]       = 0;
       snap_i[r]       = 0;
       stale_events[r] = 0;
+      edge_moves[r]   = 0;
+      tick_moves[r]   = 0;
+      tick_sample[r]  = 1'b0;
     end
     for (int w = 0; w < 3; w++) begin
       acc[w]             = 0;
@@ -224,6 +231,7 @@ class power_model;
     since_fall     = 0;
     activations    = 0;
     releases       = 0;
+    fell           = 1'b0;
     power_due      = 1'b0;
     total_pwr      = 0;
     i_acc          = 0;
@@ -268,11 +276,13 @@ class power_model;
     return int'(product & 64'hFFFF);
   endfunction
 
-  // Sample, tick and stale handling of one cycle. The tick snapshot takes the
-  // medians registered before this cycle's edge.
+  // Sample, tick and stale handling of one cycle. The medians of a sample in
+  // the cycle before the tick are formed first, so the snapshot holds that
+  // sample and not one in the tick cycle itself.
   function void clock(bit us_tick, bit epoch_tick, bit [1:0] valid, int v_code[2], int i_code[2],
                       bit [1:0] oc_alert);
     int stale_limit;
+    int prior_power;
     stale_limit = (cfg.stale_us == 0) ? 1 : cfg.stale_us;
 
     // Overcurrent hold counts ticks once the registered alert is low
@@ -287,6 +297,26 @@ class power_model;
     end
     oc_active = oc_reg[0] || oc_hold > 0;
 
+    // Medians of the last cycle's samples
+    for (int r = 0; r < 2; r++) begin
+      prior_power = power_of(v_med[r], i_med[r], cfg.gain[r]);
+      if (median_due[r]) begin
+        v_med[r]      = median3(v_hist[r][0], v_hist[r][1], v_hist[r][2]);
+        i_med[r]      = median3(i_hist[r][0], i_hist[r][1], i_hist[r][2]);
+        median_due[r] = 1'b0;
+      end
+
+      // Snapshots that a sample next to the tick decides
+      if (us_tick && power_of(v_med[r], i_med[r], cfg.gain[r]) != prior_power) begin
+        edge_moves[r]++;
+      end
+      if (tick_sample[r] && power_of(v_med[r], i_med[r], cfg.gain[r]) != prior_power) begin
+        tick_moves[r]++;
+      end
+      tick_sample[r] = 1'b0;
+    end
+
+    // Tick snapshot
     if (us_tick) begin
       for (int r = 0; r < 2; r++) begin
         snap_v[r] = v_med[r];
@@ -308,12 +338,6 @@ class power_model;
     end
 
     for (int r = 0; r < 2; r++) begin
-      if (median_due[r]) begin
-        v_med[r]      = median3(v_hist[r][0], v_hist[r][1], v_hist[r][2]);
-        i_med[r]      = median3(i_hist[r][0], i_hist[r][1], i_hist[r][2]);
-        median_due[r] = 1'b0;
-      end
-
       if (valid[r]) begin
         v_hist[r][2] = v_hist[r][1];
         v_hist[r][1] = v_hist[r][0];
@@ -325,7 +349,8 @@ class power_model;
           since_stale[r]++;
         end
         if (since_stale[r] >= 3) begin
-          median_due[r] = 1'b1;
+          median_due[r]  = 1'b1;
+          tick_sample[r] = us_tick;
         end
         if (stale[r] && since_stale[r] >= 3) begin
           stale[r] = 1'b0;
@@ -521,6 +546,7 @@ class power_model;
     int fall_limit;
     rise_limit = (cfg.rise_us == 0) ? 1 : cfg.rise_us;
     fall_limit = (cfg.fall_us == 0) ? 1 : cfg.fall_us;
+    fell       = 1'b0;
 
     if (!enabled) begin
       release_ceiling();
@@ -544,6 +570,7 @@ class power_model;
       if (!ceil_active) begin
         activations++;
       end
+      fell        = !ceil_active || next < ceiling;
       ceiling     = next;
       ceil_active = 1'b1;
       rise_count  = 0;

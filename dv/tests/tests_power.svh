@@ -21,6 +21,7 @@ localparam int unsigned PWR_OC_FCODE       = 100;
 localparam int unsigned PWR_OC_HOLD_US     = 8;
 localparam int unsigned PWR_CEIL_FLOOR     = 64;
 localparam int unsigned PWR_SHORT_US_DELAY = 17;
+localparam int unsigned PWR_DRIFT_CYCLES   = 21;
 localparam real         PWR_OVER_LIMIT     = 0.625;
 localparam real         PWR_OVER_LOW       = 0.70;
 localparam logic [31:0] PWR_MODE_DROOP_BITS = 32'h30;
@@ -1468,6 +1469,207 @@ task automatic test_window_restart_on_commit();
 endtask
 
 // ============================================================================
+// Snapshot edge and margin in the guard band
+// ============================================================================
+// Cycles from the last controller tick to the next sample of a rail, 0 for a
+// sample in the tick cycle itself
+task automatic pwr_sample_position(input int rail, output int position);
+  int since;
+  since    = -1;
+  position = -1;
+  repeat (4 * CYCLES_PER_US) begin
+    @(posedge clk);
+    if (u_dut.tick_bus.us_tick === 1'b1) begin
+      since = 0;
+    end else if (since >= 0) begin
+      since++;
+    end
+    if (since >= 0 && rail_valid[rail] === 1'b1) begin
+      position = since;
+      return;
+    end
+  end
+  error($sformatf("rail %0d: no sample seen in %0d cycles", rail, 4 * CYCLES_PER_US));
+endtask
+
+// Moves each rail's samples to the given position in a 400-cycle microsecond
+task automatic pwr_place_samples(input int compute_position, input int uncore_position);
+  int wanted [NUM_RAILS];
+  int offset [NUM_RAILS];
+  int seen   [NUM_RAILS];
+
+  wanted[RAIL_COMPUTE] = compute_position;
+  wanted[RAIL_UNCORE]  = uncore_position;
+  offset[RAIL_COMPUTE] = 200;
+  offset[RAIL_UNCORE]  = 210;
+  pwr_align_samples(offset[RAIL_COMPUTE], offset[RAIL_UNCORE]);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    pwr_sample_position(r, seen[r]);
+    offset[r] = (offset[r] + wanted[r] - seen[r] + CYCLES_PER_US) % CYCLES_PER_US;
+  end
+
+  pwr_align_samples(offset[RAIL_COMPUTE], offset[RAIL_UNCORE]);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    pwr_sample_position(r, seen[r]);
+    if (seen[r] != wanted[r]) begin
+      error($sformatf("rail %0d sample at cycle %0d of the microsecond, wanted %0d", r, seen[r],
+                      wanted[r]));
+    end
+  end
+endtask
+
+// Snapshots that a sample next to the tick decided over a run. Each rail
+// marked in before_tick or in_tick must see at least that many of the kind.
+task automatic pwr_edge_run(input int us, input int least, input bit [1:0] before_tick,
+                            input bit [1:0] in_tick, input string label);
+  int edge_start [NUM_RAILS];
+  int tick_start [NUM_RAILS];
+  int edge_count;
+  int tick_count;
+
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    edge_start[r] = pwr_model.edge_moves[r];
+    tick_start[r] = pwr_model.tick_moves[r];
+  end
+  pwr_wait_us(us);
+
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    edge_count = pwr_model.edge_moves[r] - edge_start[r];
+    tick_count = pwr_model.tick_moves[r] - tick_start[r];
+    note($sformatf("%s: rail %0d, snapshots moved by a sample before the tick %0d, in it %0d",
+                   label, r, edge_count, tick_count));
+    if ((before_tick[r] && edge_count < least) || (in_tick[r] && tick_count < least)) begin
+      error($sformatf("%s: rail %0d, %0d and %0d snapshots decided at the tick, %0d needed",
+                      label, r, edge_count, tick_count, least));
+    end
+  end
+endtask
+
+// The snapshot at a tick holds a sample of the cycle before and leaves out
+// one of the tick cycle. The monitor compares every rail power. First the
+// samples are pinned to those two cycles, then a 21-cycle microsecond lets
+// them drift one cycle per sample across every position.
+task automatic test_telem_snapshot_edge();
+  power_config settings;
+
+  pwr_setup("dv/tests/cases/pwr_edge.scn");
+  pwr_wait_us(50);
+
+  // Pinned samples
+  pwr_place_samples(CYCLES_PER_US - 1, 0);
+  pwr_edge_run(150, 20, 2'b01, 2'b10, "compute before the tick, uncore in it");
+  pwr_place_samples(0, CYCLES_PER_US - 1);
+  pwr_edge_run(150, 20, 2'b10, 2'b01, "uncore before the tick, compute in it");
+
+  // Drifting samples, with staleness stretched past the 400-cycle sample period
+  settings          = pwr_cfg.copy();
+  settings.stale_us = 255;
+  pwr_compare_delay = PWR_SHORT_US_DELAY;
+  apb_write_ok(ADDR_TIMEBASE, (32'(PWR_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
+                              (32'(PWR_DRIFT_CYCLES) << TIMEBASE_CPU_LSB));
+  pwr_commit(settings);
+  pwr_edge_run(4200, 3, 2'b11, 2'b11, "drifting samples");
+  pwr_finish_checks(4500);
+endtask
+
+// A large cap cut leaves an overshoot whose quarter is far above the guard.
+// The sample is then raised between the limit less that quarter and the
+// limit less the guard while the fast window comes down through the guard
+// band, where the overshoot still counts and the ceiling must keep falling.
+task automatic test_limit_margin_in_guard_band();
+  power_config limited;
+  real         base_w;
+  real         high_w;
+  int          base_total;
+  int          high_total;
+  int          limit;
+  int          guard;
+  int          target;
+  int          waited;
+  int          visits;
+  int          falls;
+  bit          holding;
+  bit          in_state;
+
+  pwr_setup("dv/tests/cases/pwr_overshoot.scn");
+  base_w = u_plant.scenario_real("uncore_w", 20.0);
+  high_w = u_plant.scenario_real("uncore_high_w", 48.0);
+  pwr_wait_us(100);
+  base_total             = pwr_model.total_pwr;
+  u_plant.uncore_power_w = high_w;
+  pwr_wait_us(400);
+  high_total = pwr_model.total_pwr;
+
+  // Cap cut, then the power drops under the overshoot's margin
+  limit            = int'(real'(high_total) * PWR_OVER_LIMIT);
+  guard            = limit / 64;
+  limited          = pwr_cfg.copy();
+  limited.limit[0] = limit;
+  limited.guard[0] = guard;
+  pwr_write_limits(limited);
+  pwr_model.stage(limited);
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  do @(posedge clk); while (pwr_model.commit_waiting);
+  u_plant.uncore_power_w = pwr_uncore_for(int'(real'(limit) * PWR_OVER_LOW), base_total, base_w,
+                                          high_total, high_w);
+
+  // Ceiling holding with the sample under the limit less a quarter overshoot
+  holding = 1'b0;
+  waited  = 0;
+  while (!holding && waited < 100) begin
+    @(pwr_us_done);
+    waited++;
+    holding = pwr_model.ceil_active && pwr_model.over[WIN_FAST] && !pwr_model.any_hot &&
+              pwr_model.total_pwr <= limit - (pwr_model.overshoot[WIN_FAST] >> 2);
+  end
+  note($sformatf("limit %0d guard %0d, overshoot %0d, ceiling %0d, %0d activations", limit,
+                 guard, pwr_model.overshoot[WIN_FAST], pwr_model.ceiling,
+                 pwr_model.activations));
+  if (!holding || (pwr_model.overshoot[WIN_FAST] >> 2) <= 2 * guard) begin
+    error("ceiling not holding under a large overshoot after the cap cut");
+  end
+
+  // Sample raised once the window nears the guard band
+  waited = 0;
+  while (pwr_model.window[WIN_FAST] > limit + 4 * guard && waited < 400) begin
+    @(pwr_us_done);
+    waited++;
+  end
+  if (pwr_model.window[WIN_FAST] > limit + 4 * guard) begin
+    error("fast window did not come down near its limit");
+  end
+  target = limit - ((pwr_model.overshoot[WIN_FAST] >> 2) + guard) / 2;
+  u_plant.uncore_power_w = pwr_uncore_for(target, base_total, base_w, high_total, high_w);
+
+  // Window in the guard band, sample between the two margins
+  visits = 0;
+  falls  = 0;
+  repeat (150) begin
+    @(pwr_us_done);
+    in_state = pwr_model.enabled && pwr_model.over[WIN_FAST] &&
+               pwr_model.window[WIN_FAST] <= limit + guard &&
+               pwr_model.total_pwr > limit - (pwr_model.overshoot[WIN_FAST] >> 2) &&
+               pwr_model.total_pwr <= limit - guard;
+    if (in_state) begin
+      visits++;
+      if (pwr_model.fell) begin
+        falls++;
+      end
+      note($sformatf("us %0d: window %0d sample %0d overshoot %0d, ceiling %0d%s",
+                     cycle_count / CYCLES_PER_US, pwr_model.window[WIN_FAST],
+                     pwr_model.total_pwr, pwr_model.overshoot[WIN_FAST], pwr_model.ceiling,
+                     pwr_model.fell ? ", fell" : ""));
+    end
+  end
+  if (visits == 0) begin
+    error("window never in the guard band with the sample between the two margins");
+  end else if (falls == 0) begin
+    error($sformatf("ceiling never fell in the %0d us spent in the guard band state", visits));
+  end
+  pwr_finish_checks(600);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_power_test(input string name, output bit found);
@@ -1490,6 +1692,8 @@ task automatic run_power_test(input string name, output bit found);
     "oc_irq_timing":                 test_oc_irq_timing();
     "cycles_per_us_floor":           test_cycles_per_us_floor();
     "window_restart_on_commit":      test_window_restart_on_commit();
+    "telem_snapshot_edge":           test_telem_snapshot_edge();
+    "limit_margin_in_guard_band":    test_limit_margin_in_guard_band();
     default: begin
       if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
         seed = name.substr(13, name.len() - 1).atoi();
