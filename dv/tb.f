@@ -1,4 +1,7 @@
-// Top-level testbench sources, paths from the repository root
+// ============================================================================
+// tb.f : top-level testbench sources
+// ============================================================================
+// Paths are from the repository root.
 --timescale 1ns/1ps
 +incdir+dv/tests
 +incdir+dv/model

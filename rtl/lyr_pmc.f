@@ -1,4 +1,7 @@
-// Design sources in dependency order, paths from the repository root
+// ============================================================================
+// lyr_pmc.f : design sources in dependency order
+// ============================================================================
+// Paths are from the repository root.
 rtl/lyr_pkg.sv
 rtl/lyr_regs_pkg.sv
 rtl/lyr_cfg_if.sv

@@ -1,4 +1,7 @@
-// Bound checkers, paths from the repository root
+// ============================================================================
+// lyr_pmc_sva.f : bound checker sources
+// ============================================================================
+// Paths are from the repository root.
 rtl/sva/lyr_timebase_sva.sv
 rtl/sva/lyr_regs_sva.sv
 rtl/sva/lyr_telem_sva.sv

@@ -1,4 +1,7 @@
-// Sequencer unit testbench, paths from the repository root
+// ============================================================================
+// tb_dvfs.f : sequencer unit testbench sources
+// ============================================================================
+// Paths are from the repository root.
 +incdir+dv/model
 +incdir+dv/tb
 +incdir+dv/unit/dvfs

@@ -1,4 +1,7 @@
-// RAM wrapper unit test, paths from the repository root
+// ============================================================================
+// tb_ram.f : RAM wrapper unit test sources
+// ============================================================================
+// Paths are from the repository root.
 rtl/lyr_ram_1rw.sv
 rtl/macro_models/fakeram7_256x32.sv
 rtl/macro_models/fakeram7_128x64.sv
