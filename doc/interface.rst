@@ -111,19 +111,19 @@ Port             Dir    Width   Description
 
 The table below lists the ports of the eight clusters (index *c*, 0 to 7).
 
-======================  =====  ==========  ===========================================
-Port                    Dir    Width       Description
-======================  =====  ==========  ===========================================
-``tmargin``             in     8 × 6       Timing-margin sensor code, every cycle
-``act_valid``           in     8           Activity counts valid, one cycle
-``act_count``           in     8 × 16 × 16 Sixteen activity counts per cluster
-``work_count``          in     8 × 32      Retired MAC operations, wraps
-``stretch_req``         out    8           Clock-stretch request
-``throttle_level``      out    8 × 3       Issue-throttle level
-``freq_code``           out    8 × 8       Requested frequency code
-``freq_req``            out    8           Frequency request
-``freq_ack``            in     8           Frequency acknowledge
-======================  =====  ==========  ===========================================
+======================  =====  ============  ===========================================
+Port                    Dir    Width         Description
+======================  =====  ============  ===========================================
+``tmargin``             in     8 × 6         Timing-margin sensor code, every cycle
+``act_valid``           in     8             Activity counts valid, one cycle
+``act_count``           in     8 × 16 × 16   Sixteen activity counts per cluster
+``work_count``          in     8 × 32        Retired MAC operations, wraps
+``stretch_req``         out    8             Clock-stretch request
+``throttle_level``      out    8 × 3         Issue-throttle level
+``freq_code``           out    8 × 8         Requested frequency code
+``freq_req``            out    8             Frequency request
+``freq_ack``            in     8             Frequency acknowledge
+======================  =====  ============  ===========================================
 
 2.3 Rail ports
 --------------
@@ -366,11 +366,11 @@ The fields of the direct registers follow. Reset values are in hexadecimal.
 
 .. rubric:: ID (0x000, RO)
 
-=======  ========  =======  =========================================
-Bits     Field     Reset    Description
-=======  ========  =======  =========================================
-31:0     ID        4C590100 Block identifier and version
-=======  ========  =======  =========================================
+=======  ========  =========  =========================================
+Bits     Field     Reset      Description
+=======  ========  =========  =========================================
+31:0     ID        4C590100   Block identifier and version
+=======  ========  =========  =========================================
 
 .. rubric:: UNITS (0x004, RO)
 
@@ -523,91 +523,91 @@ CTRL.EN = 0 disables the controller at once (section 10.5).
 The fields of the SH registers follow. Each is read and written at its offset
 as the shadow copy. Reset values apply to both copies.
 
-==============  =======  ========================  ========  ===================================
-Register        Bits     Field                     Reset     Use
-==============  =======  ========================  ========  ===================================
-MODE            1:0      MODE                      0         0 fixed, 1 cap-and-climb,
-                                                             2 energy-efficiency, 3 thermal-only
-MODE            4        DROOP_STRETCH             1         Droop answered by stretch
-MODE            5        DROOP_THROTTLE            1         Droop answered by throttle
-TIMEBASE        9:0      CYCLES_PER_US             190       Cycles per µs (400)
-TIMEBASE        29:16    EPOCH_US                  64        Epoch length in µs (100)
-FMAX0..1        8c+7:8c  FMAX                      FF        Firmware maximum per cluster
-FIXED0..1       8c+7:8c  FIXED                     20        Fixed point per cluster
-RAIL_CFG        7:0      LL_GUARD_C                0         Compute load-line guard, codes
-RAIL_CFG        15:8     LL_GUARD_U                0         Uncore load-line guard, codes
-RAIL_CFG        20:16    UNCORE_SEL                0         Uncore table entry
-RAIL_CFG        27:24    SLEW_C                    0         Compute slew code
-RAIL_CFG        31:28    SLEW_U                    0         Uncore slew code
-TELEM_GAIN      15:0     GAIN_C                    4000      Compute power gain
-TELEM_GAIN      31:16    GAIN_U                    4000      Uncore power gain
-TELEM_CFG       7:0      STALE_US                  4         µs without a sample to stale
-TELEM_CFG       15:8     OC_FCODE                  20        Overcurrent ceiling code
-TELEM_CFG       23:16    OC_HOLD_US                8         Overcurrent hold after the alert
-LIMIT0..2       17:0     LIMIT                     3FFFF     Window limit
-GUARD01         15:0     GUARD0                    0         Window 0 guard band
-GUARD01         31:16    GUARD1                    0         Window 1 guard band
-GUARD2          15:0     GUARD2                    0         Window 2 guard band
-ALPHA01         15:0     ALPHA0                    051F      Window 0 α
-ALPHA01         31:16    ALPHA1                    028F      Window 1 α
-ALPHA2          15:0     ALPHA2                    0106      Window 2 α
-WSHIFT          3:0      SHIFT0                    0         Window 0 update exponent
-WSHIFT          7:4      SHIFT1                    2         Window 1 update exponent
-WSHIFT          11:8     SHIFT2                    8         Window 2 update exponent
-ILIMIT          11:0     ILIMIT                    FFF       Current limit
-ILIMIT          27:16    IGUARD                    0         Current guard band
-LAMBDA_CFG      3:0      LAMBDA_SHIFT              4         λ integration shift
-LAMBDA_RANGE    15:0     LAMBDA_MIN                0         λ lower clamp
-LAMBDA_RANGE    31:16    LAMBDA_MAX                FFFF      λ upper clamp
-CEIL_CFG        3:0      STEP_SHIFT                4         Ceiling step shift
-CEIL_CFG        7:4      STEP_MAX                  8         Largest ceiling step
-CEIL_CFG        15:8     RISE_US                   4         µs per ceiling rise
-CEIL_CFG        23:16    CEIL_FLOOR                10        Lowest ceiling
-CEIL_CFG        31:24    FALL_US                   4         µs between ceiling falls
-REG_TMO         15:0     TMO_BASE_C                100       Compute timeout base, 16 cycles
-REG_TMO         31:16    TMO_BASE_U                100       Uncore timeout base, 16 cycles
-REG_TMO_CODE    7:0      TMO_CODE_C                10        Compute time per code, 16 cycles
-REG_TMO_CODE    15:8     TMO_CODE_U                10        Uncore time per code, 16 cycles
-REG_TMO_CODE    18:16    RETRIES                   2         Retries after the first issue
-REG_DRAIN       15:0     DRAIN                     1000      Acknowledge drain time, 16 cycles
-CLK_TMO         7:0      HOP_TMO                   40        Hop timeout, cycles
-CLK_TMO         31:16    RELOCK_TMO                400       Relock timeout, 16 cycles
-QUIET           15:0     QUIET                     1200      Quiet period, 16 cycles
-QUIET           18:16    BRIDGE_LEVEL              4         Throttle level of the bridge
-DROOP_CFG       5:0      DROOP_THRESH              10        Droop threshold
-DROOP_CFG       13:8     DROOP_HYST                4         Droop hysteresis
-DROOP_CFG       18:16    DROOP_LEVEL               4         Droop throttle level
-DROOP_CFG       22:20    OC_LEVEL                  6         Overcurrent throttle level
-DROOP_TIME      15:0     DROOP_HOLD                40        Minimum droop hold, cycles
-DROOP_TIME      31:16    DROOP_RAMP                20        Cycles per ramp-down level
-CLIMB_CFG0      3:0      DELTA                     4         Perturbation size, codes
-CLIMB_CFG0      7:4      STEP_MIN                  1         Smallest step
-CLIMB_CFG0      11:8     STEP_MAX                  8         Largest step
-CLIMB_CFG0      14:12    FILT_K                    2         Gradient filter shift
-CLIMB_CFG0      19:16    RAIL_SHIFT                0         Rail term shift
-CLIMB_CFG0      31:24    KAPPA                     20        Elasticity bound, 1/64 units
-CLIMB_CFG1      15:0     SEED                      ACE1      LFSR seed
-CLIMB_CFG1      25:16    SETTLE_US                 2         Settle interval, µs
-CLIMB_CFG2      5:0      T_SHIFT                   0         Throughput scale shift
-CLIMB_CFG2      13:8     P_SHIFT                   0         Power scale shift
-CLIMB_CFG2      23:16    PHASE_THR                 10        Phase band widening, 1/256 units
-CLIMB_DEAD      15:0     DEAD_BAND                 0         Step dead band
-THERM_THRESH    9:0      THRESH                    3FF       Zone threshold, one per zone
-THERM_CFG       9:0      THERM_HYST                10        Threshold hysteresis
-THERM_CFG       25:16    TRIP                      3FF       Trip code
-THERM_CFG       31:28    TRIP_COUNT                4         Consecutive samples to trip
-THERM_TIME      15:0     STEP_US                   64        µs per thermal step
-THERM_TIME      23:16    SENSOR_STALE_US           10        µs without a code to stale
-THERM_FLOOR     7:0      THERM_FLOOR               10        Lowest thermal ceiling
-PROXY_VMAP      15:0     VMAP_SLOPE                100       Voltage map slope, 1/256 units
-PROXY_VMAP      27:16    VMAP_OFFSET               0         Voltage map offset
-PROXY_CAL       15:0     CAL_US                    64        Calibration interval, µs
-PROXY_CAL       23:16    CAL_STEP                  1         Calibration step
-PROXY_SCALE_RANGE 15:0   SCALE_MIN                 0         Scale lower bound
-PROXY_SCALE_RANGE 31:16  SCALE_MAX                 FFFF      Scale upper bound
-PROXY_BASE      17:0     BASE_POWER                0         Base power of the rail estimate
-LOG_CFG         15:0     EVENT_MASK                FFFF      Event source enables
-==============  =======  ========================  ========  ===================================
+==================  =======  ========================  ========  ===================================
+Register            Bits     Field                     Reset     Use
+==================  =======  ========================  ========  ===================================
+MODE                1:0      MODE                      0         0 fixed, 1 cap-and-climb,
+                                                                 2 energy-efficiency, 3 thermal-only
+MODE                4        DROOP_STRETCH             1         Droop answered by stretch
+MODE                5        DROOP_THROTTLE            1         Droop answered by throttle
+TIMEBASE            9:0      CYCLES_PER_US             190       Cycles per µs (400)
+TIMEBASE            29:16    EPOCH_US                  64        Epoch length in µs (100)
+FMAX0..1            8c+7:8c  FMAX                      FF        Firmware maximum per cluster
+FIXED0..1           8c+7:8c  FIXED                     20        Fixed point per cluster
+RAIL_CFG            7:0      LL_GUARD_C                0         Compute load-line guard, codes
+RAIL_CFG            15:8     LL_GUARD_U                0         Uncore load-line guard, codes
+RAIL_CFG            20:16    UNCORE_SEL                0         Uncore table entry
+RAIL_CFG            27:24    SLEW_C                    0         Compute slew code
+RAIL_CFG            31:28    SLEW_U                    0         Uncore slew code
+TELEM_GAIN          15:0     GAIN_C                    4000      Compute power gain
+TELEM_GAIN          31:16    GAIN_U                    4000      Uncore power gain
+TELEM_CFG           7:0      STALE_US                  4         µs without a sample to stale
+TELEM_CFG           15:8     OC_FCODE                  20        Overcurrent ceiling code
+TELEM_CFG           23:16    OC_HOLD_US                8         Overcurrent hold after the alert
+LIMIT0..2           17:0     LIMIT                     3FFFF     Window limit
+GUARD01             15:0     GUARD0                    0         Window 0 guard band
+GUARD01             31:16    GUARD1                    0         Window 1 guard band
+GUARD2              15:0     GUARD2                    0         Window 2 guard band
+ALPHA01             15:0     ALPHA0                    051F      Window 0 α
+ALPHA01             31:16    ALPHA1                    028F      Window 1 α
+ALPHA2              15:0     ALPHA2                    0106      Window 2 α
+WSHIFT              3:0      SHIFT0                    0         Window 0 update exponent
+WSHIFT              7:4      SHIFT1                    2         Window 1 update exponent
+WSHIFT              11:8     SHIFT2                    8         Window 2 update exponent
+ILIMIT              11:0     ILIMIT                    FFF       Current limit
+ILIMIT              27:16    IGUARD                    0         Current guard band
+LAMBDA_CFG          3:0      LAMBDA_SHIFT              4         λ integration shift
+LAMBDA_RANGE        15:0     LAMBDA_MIN                0         λ lower clamp
+LAMBDA_RANGE        31:16    LAMBDA_MAX                FFFF      λ upper clamp
+CEIL_CFG            3:0      STEP_SHIFT                4         Ceiling step shift
+CEIL_CFG            7:4      STEP_MAX                  8         Largest ceiling step
+CEIL_CFG            15:8     RISE_US                   4         µs per ceiling rise
+CEIL_CFG            23:16    CEIL_FLOOR                10        Lowest ceiling
+CEIL_CFG            31:24    FALL_US                   4         µs between ceiling falls
+REG_TMO             15:0     TMO_BASE_C                100       Compute timeout base, 16 cycles
+REG_TMO             31:16    TMO_BASE_U                100       Uncore timeout base, 16 cycles
+REG_TMO_CODE        7:0      TMO_CODE_C                10        Compute time per code, 16 cycles
+REG_TMO_CODE        15:8     TMO_CODE_U                10        Uncore time per code, 16 cycles
+REG_TMO_CODE        18:16    RETRIES                   2         Retries after the first issue
+REG_DRAIN           15:0     DRAIN                     1000      Acknowledge drain time, 16 cycles
+CLK_TMO             7:0      HOP_TMO                   40        Hop timeout, cycles
+CLK_TMO             31:16    RELOCK_TMO                400       Relock timeout, 16 cycles
+QUIET               15:0     QUIET                     1200      Quiet period, 16 cycles
+QUIET               18:16    BRIDGE_LEVEL              4         Throttle level of the bridge
+DROOP_CFG           5:0      DROOP_THRESH              10        Droop threshold
+DROOP_CFG           13:8     DROOP_HYST                4         Droop hysteresis
+DROOP_CFG           18:16    DROOP_LEVEL               4         Droop throttle level
+DROOP_CFG           22:20    OC_LEVEL                  6         Overcurrent throttle level
+DROOP_TIME          15:0     DROOP_HOLD                40        Minimum droop hold, cycles
+DROOP_TIME          31:16    DROOP_RAMP                20        Cycles per ramp-down level
+CLIMB_CFG0          3:0      DELTA                     4         Perturbation size, codes
+CLIMB_CFG0          7:4      STEP_MIN                  1         Smallest step
+CLIMB_CFG0          11:8     STEP_MAX                  8         Largest step
+CLIMB_CFG0          14:12    FILT_K                    2         Gradient filter shift
+CLIMB_CFG0          19:16    RAIL_SHIFT                0         Rail term shift
+CLIMB_CFG0          31:24    KAPPA                     20        Elasticity bound, 1/64 units
+CLIMB_CFG1          15:0     SEED                      ACE1      LFSR seed
+CLIMB_CFG1          25:16    SETTLE_US                 2         Settle interval, µs
+CLIMB_CFG2          5:0      T_SHIFT                   0         Throughput scale shift
+CLIMB_CFG2          13:8     P_SHIFT                   0         Power scale shift
+CLIMB_CFG2          23:16    PHASE_THR                 10        Phase band widening, 1/256 units
+CLIMB_DEAD          15:0     DEAD_BAND                 0         Step dead band
+THERM_THRESH        9:0      THRESH                    3FF       Zone threshold, one per zone
+THERM_CFG           9:0      THERM_HYST                10        Threshold hysteresis
+THERM_CFG           25:16    TRIP                      3FF       Trip code
+THERM_CFG           31:28    TRIP_COUNT                4         Consecutive samples to trip
+THERM_TIME          15:0     STEP_US                   64        µs per thermal step
+THERM_TIME          23:16    SENSOR_STALE_US           10        µs without a code to stale
+THERM_FLOOR         7:0      THERM_FLOOR               10        Lowest thermal ceiling
+PROXY_VMAP          15:0     VMAP_SLOPE                100       Voltage map slope, 1/256 units
+PROXY_VMAP          27:16    VMAP_OFFSET               0         Voltage map offset
+PROXY_CAL           15:0     CAL_US                    64        Calibration interval, µs
+PROXY_CAL           23:16    CAL_STEP                  1         Calibration step
+PROXY_SCALE_RANGE   15:0     SCALE_MIN                 0         Scale lower bound
+PROXY_SCALE_RANGE   31:16    SCALE_MAX                 FFFF      Scale upper bound
+PROXY_BASE          17:0     BASE_POWER                0         Base power of the rail estimate
+LOG_CFG             15:0     EVENT_MASK                FFFF      Event source enables
+==================  =======  ========================  ========  ===================================
 
 Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
 count units of 16 clock cycles (40 ns at 400 MHz).
