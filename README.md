@@ -104,7 +104,7 @@ that printed it. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression | 75 of 75 tests pass, plus the Verilator build and `smoke` | all pass | `make test` |
+| Regression | 85 of 85 tests pass, plus the Verilator build and `smoke` | all pass | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % | at most 2 % | `make test` |
 | Mean power under the cap in the same run | 2.53 % | none given | `make test` |
 | Recovery after a cap step (`cap_step`) | 1.26 fast windows, undershoot 3.81 % | 2 fast windows | `make test` |
