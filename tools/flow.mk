@@ -125,3 +125,21 @@ synth-run:
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py --log $(SYNTH_DIR)/synth.log \
 	  --netlist $(SYNTH_DIR)/$(TOP).v --out $(SYNTH_DIR)/summary.rpt
+
+# ----------------------------------------------------------------------------
+# Coverage: Verilator line, branch and expression counts over the regression
+# ----------------------------------------------------------------------------
+COV_DIR      = $(BUILD)/cov
+COV_TIMEOUT ?= 1800
+# Built at -O0 with split output, because -O1 spends over ten minutes on the
+# three largest C++ files while -O0 builds in about two and a half.
+COV_FLAGS   ?= --binary --timing --assert -Wno-fatal --coverage-line --coverage-expr \
+               -O0 -CFLAGS -O0 --output-split 20000 -j $(JOBS)
+
+.PHONY: coverage-run
+coverage-run:
+	$(call REQUIRE_TOOL,$(VERILATOR))
+	$(call REQUIRE_TOOL,verilator_coverage)
+	$(PYTHON) scripts/coverage.py --list $(REGRESS_LIST) --build $(COV_DIR) --jobs $(JOBS) \
+	  --timeout $(COV_TIMEOUT) --verilator $(VERILATOR) --coverage-tool verilator_coverage \
+	  --build-flags "$(COV_FLAGS)"
