@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, regression, elaboration, synthesis and mutants
+# Makefile : lint, regression, elaboration, coverage, synthesis and mutants
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -37,7 +37,7 @@ include tools/flow.mk
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all lint test vtest elab synth mutants mutant-draw clean tools-check
+.PHONY: all lint test vtest elab synth coverage mutants mutant-draw clean tools-check
 
 all: lint test elab
 
@@ -50,6 +50,8 @@ vtest: vtest-run
 elab: elab-run
 
 synth: synth-run
+
+coverage: coverage-run
 
 # New rows that do not build leave the table again in the pruning run
 mutant-draw:
