@@ -1289,17 +1289,18 @@ task automatic run_regs_test(input string name, output bit found);
   int transfers;
   found = 1'b1;
   case (name)
-    "smoke":             test_smoke();
-    "reg_reset_values":  test_reg_reset_values();
-    "reg_access_types":  test_reg_access_types();
-    "reg_pslverr":       test_reg_pslverr();
-    "reg_byte_strobes":  test_reg_byte_strobes();
-    "commit_atomic":     test_commit_atomic();
-    "commit_same_cycle": test_commit_same_cycle();
-    "enable_refused":    test_enable_refused();
-    "irq_set_clear":     test_irq_set_clear();
-    "regmap_header":     test_regmap_header();
-    "reset_mid_traffic": test_reset_mid_traffic();
+    "smoke":              test_smoke();
+    "reg_reset_values":   test_reg_reset_values();
+    "reg_access_types":   test_reg_access_types();
+    "reg_pslverr":        test_reg_pslverr();
+    "reg_byte_strobes":   test_reg_byte_strobes();
+    "commit_atomic":      test_commit_atomic();
+    "commit_same_cycle":  test_commit_same_cycle();
+    "enable_refused":     test_enable_refused();
+    "irq_set_clear":      test_irq_set_clear();
+    "regmap_header":      test_regmap_header();
+    "reset_mid_traffic":  test_reset_mid_traffic();
+    "epoch_length_clamp": test_epoch_length_clamp();
     default: begin
       if (name.len() > 11 && name.substr(0, 10) == "reg_random_") begin
         if (!$value$plusargs("TRANSFERS=%d", transfers)) begin
@@ -1311,4 +1312,52 @@ task automatic run_regs_test(input string name, output bit found);
       end
     end
   endcase
+endtask
+
+// ============================================================================
+// Timebase limits
+// ============================================================================
+localparam int unsigned CLAMP_CYCLES_PER_US = 20;
+localparam int unsigned CLAMP_EPOCH_ASKED = 12_000;
+localparam int unsigned CLAMP_EPOCH_US = 10_000;
+
+// TIMESTAMP in the first few cycles after EPOCH_COUNT steps, which is the
+// value it took at the epoch tick
+task automatic next_epoch_stamp(output logic [31:0] stamp);
+  logic   [31:0] start;
+  logic   [31:0] epochs;
+  longint        seen;
+
+  apb_read_ok(ADDR_EPOCH_COUNT, start);
+  do begin
+    wait_cycles(1);
+    apb_read_ok(ADDR_EPOCH_COUNT, epochs);
+  end while (epochs == start);
+  seen = cycle_count;
+  apb_read_ok(ADDR_TIMESTAMP, stamp);
+  if (cycle_count - seen >= CLAMP_CYCLES_PER_US - 1) begin
+    error($sformatf("TIMESTAMP read %0d cycles after the epoch step", cycle_count - seen));
+  end
+endtask
+
+// EPOCH_US above the maximum acts as 10,000 µs
+task automatic test_epoch_length_clamp();
+  logic [31:0] stamps[3];
+
+  regs_quiet_reset();
+  set_max_cycles(longint'(4 * CLAMP_EPOCH_US * CLAMP_CYCLES_PER_US) + 200_000);
+  apb_write_ok(
+      ADDR_TIMEBASE,
+      (CLAMP_EPOCH_ASKED << TIMEBASE_EPOCH_LSB) | (CLAMP_CYCLES_PER_US << TIMEBASE_CPU_LSB));
+  commit_and_wait();
+
+  foreach (stamps[i]) begin
+    next_epoch_stamp(stamps[i]);
+  end
+  for (int i = 1; i < 3; i++) begin
+    if (stamps[i] - stamps[i-1] != CLAMP_EPOCH_US) begin
+      error($sformatf(
+            "epoch %0d lasted %0d µs, expected %0d", i, stamps[i] - stamps[i-1], CLAMP_EPOCH_US));
+    end
+  end
 endtask

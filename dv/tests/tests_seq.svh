@@ -1302,10 +1302,50 @@ task automatic run_seq_test(input string name, output bit found);
     "grant_on_entry_unknown_vco":         test_grant_on_entry_unknown_vco();
     "grant_at_table_top_below_128":       test_grant_at_table_top_below_128();
     "hop_odd_vco_then_raise":             test_hop_odd_vco_then_raise();
+    "disable_during_start_up":            test_disable_during_start_up();
     default: begin
       if ($sscanf(name, "seq_random_%d", seed) == 1) test_seq_random(seed);
       else found = 1'b0;
     end
   endcase
   if (found) seq_plant_errors();
+endtask
+
+// ============================================================================
+// Disable during start-up
+// ============================================================================
+localparam longint START_UP_LIMIT = 200_000;
+
+// CTRL.EN is cleared once the start-up safe point has sent its first command
+task automatic test_disable_during_start_up();
+  logic   [31:0] ctrl;
+  logic   [31:0] status;
+  longint        start;
+
+  set_max_cycles(8_000_000);
+  seq_prepare();
+  seq_ref.start_up();
+  seq_monitor_on = 1'b1;
+  apb_read_ok(ADDR_CTRL, ctrl);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_SAFE);
+  apb_write_ok(ADDR_CTRL, ctrl | (32'h1 << CTRL_EN));
+
+  start = cycle_count;
+  do begin
+    apb_read_ok(ADDR_STATUS, status);
+  end while (status[STATUS_QUIET] && cycle_count - start < START_UP_LIMIT);
+  while (freq_req == '0 && reg_cmd_valid == '0 && cycle_count - start < START_UP_LIMIT) begin
+    @(posedge clk);
+  end
+  if (cycle_count - start >= START_UP_LIMIT) begin
+    error($sformatf("no start-up command within %0d cycles", START_UP_LIMIT));
+  end
+
+  seq_expect_state("start-up", 1'b1, 1'b0, 1'b0, 1'b1);
+  seq_disable();
+  seq_check_settled("disabled in start-up", 1'b1);
+
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("enabled after an aborted start-up");
 endtask
