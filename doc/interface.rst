@@ -1046,6 +1046,9 @@ highest entry whose guarded code is at most 255) with an unknown VCO code.
 
 Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. Once the
 safe point has held for 8 cycles the sequencer holds and issues nothing more.
+A disable during the quiet period, or before start-up has issued its first
+command, returns to the disabled state at once and commands nothing, because
+nothing has been commanded since the enable.
 An enable written before that waits for it. Acknowledges are ignored only
 during the quiet period. While disabled they count as unexpected.
 

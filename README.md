@@ -104,7 +104,7 @@ that printed it. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression | 85 of 85 tests pass, plus the Verilator build and `smoke` | all pass | `make test` |
+| Regression | 87 of 87 tests pass, plus the Verilator build and `smoke` | all pass | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % | at most 2 % | `make test` |
 | Mean power under the cap in the same run | 2.53 % | none given | `make test` |
 | Recovery after a cap step (`cap_step`) | 1.26 fast windows, undershoot 3.81 % | 2 fast windows | `make test` |
@@ -116,6 +116,7 @@ that printed it. Targets are the requirements' figures.
 | Compute load-line drop at the current limit (`r3_max_current`) | 70.5 mV against an 80 mV guard | within the guard | `make test` |
 | Worst setup slack at 400 MHz, slow corner, per unit | u_regs 224.8 ps, u_timebase 333.2 ps, u_telem 546.3 ps, u_limit 259.8 ps, u_arb 300.1 ps, u_dvfs 97.9 ps | at least 0 | `make synth` |
 | Flops per unit | u_regs 4529, u_timebase 58, u_telem 348, u_limit 883, u_arb 1094, u_dvfs 1032 (7944 in all) | none given | `make synth` |
+| Line and branch coverage of the landed units, merged from 75 of the 87 rows (the run was stopped before the slowest power rows) | 97.8 % lines, 96.5 % branches | 90 % (not a CI target yet) | `make coverage` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 17 killed, 4 proved equivalent, of 21; none waived | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The droop bound, the climber's 97 % and 15 % targets, and the enable-low
@@ -144,6 +145,12 @@ a weakness found by a test, a review or by reasoning.
   operation in energy-efficiency mode, and 90 % disabled enables in the proxy
   and climber.
 - The coverage and formal targets and `make pnr` are not in place yet.
+- The sequencing model expects a safe-point entry when CTRL.EN is cleared
+  before start-up has issued a command. The specification (section 10.5)
+  now says such a disable commands nothing, as the design does. The model is
+  not yet updated, and no regression test clears CTRL.EN in that window.
+- `make coverage` takes about 15 to 20 minutes on 8 cores and has not yet
+  completed a full run of the list.
 - The same-cycle meeting of FAULT_CLEAR with a newly raised fault is specified
   but no test places the two in one cycle.
 - `cap_lowered_during_raise` checks the plant invariants but not the
