@@ -69,7 +69,7 @@ TEST_TIMEOUT ?= 900
 regress:
 	$(call REQUIRE_TOOL,$(POPPY))
 	@mkdir -p $(TEST_DIR)
-	$(PYTHON) tools/regress.py --list $(REGRESS_LIST) --root $(ROOT) --out $(TEST_DIR) \
+	$(PYTHON) tools/regress.py $(foreach l,$(REGRESS_LIST),--list $(l)) --root $(ROOT) --out $(TEST_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --results $(TEST_DIR)/results.tsv
 
 VTEST_DIR   = $(BUILD)/vtest
@@ -140,6 +140,6 @@ COV_FLAGS   ?= --binary --timing --assert -Wno-fatal --coverage-line --coverage-
 coverage-run:
 	$(call REQUIRE_TOOL,$(VERILATOR))
 	$(call REQUIRE_TOOL,verilator_coverage)
-	$(PYTHON) scripts/coverage.py --list $(REGRESS_LIST) --build $(COV_DIR) --jobs $(JOBS) \
+	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST),--list $(l)) --build $(COV_DIR) --jobs $(JOBS) \
 	  --timeout $(COV_TIMEOUT) --verilator $(VERILATOR) --coverage-tool verilator_coverage \
 	  --build-flags "$(COV_FLAGS)"

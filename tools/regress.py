@@ -144,7 +144,8 @@ def judge(entry):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="dv/regress.list")
+    parser.add_argument("--list", action="append", required=True,
+                        help="regression list; give several to run them together")
     parser.add_argument("--root", default=".")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -156,11 +157,13 @@ def main():
         sys.exit("regress: the simulator (poppy) is not on PATH")
     root = Path(args.root).resolve()
     out = Path(args.out).resolve()
-    if not Path(args.list).is_file():
-        sys.exit(f"regress: no regression list {args.list}")
-    entries = parse_list(args.list)
+    entries = []
+    for listing in args.list:
+        if not Path(listing).is_file():
+            sys.exit(f"regress: no regression list {listing}")
+        entries += parse_list(listing)
     if not entries:
-        sys.exit(f"regress: {args.list} holds no test")
+        sys.exit(f"regress: {' '.join(args.list)} hold no test")
 
     groups = {}
     for entry in entries:
