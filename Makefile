@@ -21,7 +21,7 @@ SVA_F        ?= rtl/lyr_pmc_sva.f
 MACRO_F      ?= rtl/macro_models/macro_models.f
 MACRO_MODELS ?= rtl/macro_models/fakeram7_256x32.sv rtl/macro_models/fakeram7_128x64.sv
 TB_F         ?= dv/tb.f
-REGRESS_LIST ?= dv/regress.list
+REGRESS_LIST ?= dv/regress.list $(sort $(wildcard dv/regress_*.list))
 LINT_WAIVERS ?= rtl/lint/verilator.vlt
 SDC          ?= syn/lyr_pmc.sdc
 

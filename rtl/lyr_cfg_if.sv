@@ -46,6 +46,6 @@ interface lyr_cfg_if;
   modport climb    (input enable, commit, climb_cfg, arb_cfg, vf);
   modport therm    (input enable, therm_cfg, zone_map);
   modport proxy    (input enable, proxy_cfg, leak, act_weight);
-  modport log      (input enable, log_cfg, vf);
+  modport log      (input enable, log_cfg, arb_cfg, vf);
 
 endinterface

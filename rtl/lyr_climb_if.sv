@@ -7,9 +7,23 @@ interface lyr_climb_if;
 
   fcode_t [NUM_CLUSTERS-1:0] request;
   fcode_t [NUM_CLUSTERS-1:0] base;
+  step_t  [NUM_CLUSTERS-1:0] step;
+  grad_t  [NUM_CLUSTERS-1:0] grad_t_filt;
+  grad_t  [NUM_CLUSTERS-1:0] grad_p_filt;
+  logic   [NUM_CLUSTERS-1:0] sign_pattern;
+  logic   [NUM_CLUSTERS-1:0] discard_mask;
+  logic   [NUM_CLUSTERS-1:0] skip_mask;
+  logic                      pair_active;
+  count_t                    pair_count;
 
-  modport climb (output request, base);
+  modport climb (
+    output request, base, step, grad_t_filt, grad_p_filt,
+    output sign_pattern, discard_mask, skip_mask, pair_active, pair_count
+  );
   modport arb   (input request);
-  modport regs  (input request, base);
+  modport regs  (
+    input request, base, step, grad_t_filt, grad_p_filt,
+    input sign_pattern, discard_mask, skip_mask, pair_active, pair_count
+  );
 
 endinterface

@@ -35,6 +35,7 @@ interface lyr_dvfs_if;
   modport climb (input fcode_ack, clk_busy, clk_fault, trans_done, running, safe_active);
   modport proxy (input vcode_ack, vcode_out, rail_busy);
   modport droop (input running);
+  modport therm (input fcode_ack);
   modport log   (input fcode_ack, vcode_ack, running);
   modport regs  (
     input fcode_ack, fcode_held, clk_busy, clk_fault, vcode_ack, vcode_out,

@@ -13,6 +13,7 @@ interface lyr_grant_if;
   modport arb   (output grant, cut, grant_max, rail_target);
   modport dvfs  (input grant, cut, rail_target);
   modport limit (input grant_max);
+  modport climb (input grant);
   modport regs  (input grant, rail_target);
 
 endinterface

@@ -10,8 +10,9 @@ interface lyr_log_bus_if;
   logic                  ready;
   logic                  err;
   logic [APB_DATA_W-1:0] rdata;
+  logic [LOG_CLEAR_W-1:0] clear;
 
-  modport regs (output req, addr, input ready, err, rdata);
-  modport log  (input req, addr, output ready, err, rdata);
+  modport regs (output req, addr, clear, input ready, err, rdata);
+  modport log  (input req, addr, clear, output ready, err, rdata);
 
 endinterface

@@ -62,6 +62,13 @@ package lyr_pkg;
   localparam int unsigned COUNT_W        = 16;
   localparam int unsigned RETRY_W        = 3;
   localparam int unsigned ISSUE_CNT_W    = 4;
+  localparam int unsigned SCALE_W        = 16;
+  localparam int unsigned GRAD_W         = 16;
+  localparam int unsigned CLIMB_STEP_W   = 4;
+  localparam int unsigned LEAK_W         = 16;
+  localparam int unsigned WEIGHT_W       = 16;
+  localparam int unsigned EVENT_W        = 64;
+  localparam int unsigned LOG_CLEAR_W    = 3;
 
   // --------------------------------------------------------------------------
   // Scalar formats
@@ -83,6 +90,9 @@ package lyr_pkg;
   typedef logic [LAMBDA_W-1:0]    lambda_t;
   typedef logic [ALPHA_W-1:0]     alpha_t;
   typedef logic [COUNT_W-1:0]     count_t;
+  typedef logic [SCALE_W-1:0]     scale_t;
+  typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic [CLIMB_STEP_W-1:0] step_t;
 
   localparam fcode_t FCODE_NONE  = '1;
   localparam fcode_t FCODE_MAX   = '1;
@@ -91,6 +101,9 @@ package lyr_pkg;
 
   // Reset value of SAFE.FCODE, also the reset value of freq_code
   localparam fcode_t SAFE_FCODE_RESET = 8'h10;
+
+  // Proxy calibration scale of 1.0, and its reset value
+  localparam scale_t SCALE_ONE = 16'h4000;
 
   typedef struct packed {
     vcode_t vcode;
@@ -195,6 +208,7 @@ package lyr_pkg;
     logic [7:0]  phase_thr;
     logic [3:0]  step_min;
     logic [3:0]  step_max;
+    logic [3:0]  lambda_shift;
   } cfg_climb_t;
 
   typedef struct packed {
@@ -205,6 +219,7 @@ package lyr_pkg;
     logic [15:0]                      step_us;
     logic [7:0]                       stale_us;
     fcode_t                           floor;
+    logic [3:0]                       step_codes;
   } cfg_therm_t;
 
   typedef struct packed {
@@ -215,6 +230,12 @@ package lyr_pkg;
     logic [15:0] scale_min;
     logic [15:0] scale_max;
     pwr_t        base_power;
+    sample_t     leak_v_base;
+    logic [3:0]  leak_v_shift;
+    temp_t       leak_t_base;
+    logic [3:0]  leak_t_shift;
+    logic [4:0]  dyn_shift;
+    logic [15:0] cal_dead;
   } cfg_proxy_t;
 
   typedef struct packed {
@@ -307,12 +328,17 @@ package lyr_pkg;
   localparam logic [7:0] EV_FRESH          = 8'h11;
   localparam logic [7:0] EV_OC             = 8'h12;
   localparam logic [7:0] EV_OVERRUN        = 8'h20;
+  localparam logic [7:0] EV_CAL_BOUND      = 8'h21;
   localparam logic [7:0] EV_CEIL_ON        = 8'h30;
   localparam logic [7:0] EV_CEIL_OFF       = 8'h31;
   localparam logic [7:0] EV_PAIR_DISCARD   = 8'h40;
   localparam logic [7:0] EV_PHASE_CHANGE   = 8'h41;
+  localparam logic [7:0] EV_PAIR_SKIP      = 8'h42;
+  localparam logic [7:0] EV_CLIMB_START    = 8'h43;
   localparam logic [7:0] EV_THERM_THROTTLE = 8'h50;
   localparam logic [7:0] EV_THERM_TRIP     = 8'h51;
+  localparam logic [7:0] EV_THERM_RELEASE  = 8'h52;
+  localparam logic [7:0] EV_THERM_STALE    = 8'h53;
   localparam logic [7:0] EV_DROOP          = 8'h60;
   localparam logic [7:0] EV_REG_RETRY      = 8'h70;
   localparam logic [7:0] EV_REG_FAULT      = 8'h71;

@@ -31,4 +31,9 @@ rtl/lyr_dvfs_rail.sv
 rtl/lyr_dvfs_clk.sv
 rtl/lyr_dvfs_event.sv
 rtl/lyr_dvfs.sv
+rtl/lyr_proxy.sv
+rtl/lyr_climb.sv
+rtl/lyr_therm.sv
+rtl/lyr_droop.sv
+rtl/lyr_log.sv
 rtl/lyr_pmc.sv

@@ -91,6 +91,7 @@ module lyr_pmc
     .proxy    (proxy_bus.regs),
     .climb    (climb_bus.regs),
     .therm    (therm_bus.regs),
+    .droop    (droop_bus.regs),
     .grant    (grant_bus.regs),
     .dvfs     (dvfs_bus.regs),
     .stat     (stat_bus.regs),
@@ -180,55 +181,91 @@ module lyr_pmc
   );
 
   // --------------------------------------------------------------------------
-  // Units not built yet: no limit, no event
-  // --------------------------------------------------------------------------
-
   // Power proxy
-  assign proxy_bus.rail_est_valid   = 1'b0;
-  assign proxy_bus.rail_est         = '0;
-  assign proxy_bus.cluster_valid    = '0;
-  assign proxy_bus.cluster_pwr      = '0;
-  assign proxy_bus.scale            = '0;
-  assign stat_bus.irq_proxy         = '0;
-  assign stat_bus.overrun_count     = '0;
-  assign event_bus.ev_proxy         = '0;
+  // --------------------------------------------------------------------------
+  lyr_proxy u_proxy (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .act_valid (act_valid),
+    .act_count (act_count),
+    .cfg       (cfg_bus.proxy),
+    .tick      (tick_bus.unit),
+    .telem     (telem_bus.proxy),
+    .dvfs      (dvfs_bus.proxy),
+    .therm     (therm_bus.proxy),
+    .proxy     (proxy_bus.proxy),
+    .stat      (stat_bus.proxy),
+    .events    (event_bus.proxy)
+  );
 
+  // --------------------------------------------------------------------------
   // Climber
-  assign climb_bus.request          = {NUM_CLUSTERS{FCODE_NONE}};
-  assign climb_bus.base             = '0;
-  assign stat_bus.irq_climb         = '0;
-  assign stat_bus.pair_discard_count = '0;
-  assign event_bus.ev_climb         = '0;
+  // --------------------------------------------------------------------------
+  lyr_climb u_climb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .work_count (work_count),
+    .cfg        (cfg_bus.climb),
+    .tick       (tick_bus.unit),
+    .limit      (limit_bus.climb),
+    .telem      (telem_bus.climb),
+    .therm      (therm_bus.climb),
+    .grant      (grant_bus.climb),
+    .dvfs       (dvfs_bus.climb),
+    .proxy      (proxy_bus.climb),
+    .climb      (climb_bus.climb),
+    .stat       (stat_bus.climb),
+    .events     (event_bus.climb)
+  );
 
+  // --------------------------------------------------------------------------
   // Thermal
-  assign therm_bus.ceiling          = {NUM_CLUSTERS{FCODE_NONE}};
-  assign therm_bus.zone_temp        = '0;
-  assign therm_bus.zone_stale       = '0;
-  assign therm_bus.trip             = 1'b0;
-  assign stat_bus.irq_therm         = '0;
-  assign event_bus.ev_therm         = '0;
-  assign emergency_shutdown         = 1'b0;
+  // --------------------------------------------------------------------------
+  lyr_therm u_therm (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .therm_code         (therm_code),
+    .therm_valid        (therm_valid),
+    .emergency_shutdown (emergency_shutdown),
+    .cfg                (cfg_bus.therm),
+    .tick               (tick_bus.unit),
+    .dvfs               (dvfs_bus.therm),
+    .therm              (therm_bus.therm),
+    .stat               (stat_bus.therm),
+    .events             (event_bus.therm)
+  );
 
+  // --------------------------------------------------------------------------
   // Droop response
-  assign droop_bus.droop_active     = '0;
-  assign stat_bus.irq_droop         = '0;
-  assign stat_bus.droop_count       = '0;
-  assign event_bus.ev_droop         = '0;
-  assign stretch_req                = '0;
-  assign throttle_level             = '0;
+  // --------------------------------------------------------------------------
+  lyr_droop u_droop (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tmargin        (tmargin),
+    .stretch_req    (stretch_req),
+    .throttle_level (throttle_level),
+    .cfg            (cfg_bus.droop),
+    .tick           (tick_bus.unit),
+    .telem          (telem_bus.droop),
+    .droop          (droop_bus.droop),
+    .stat           (stat_bus.droop),
+    .events         (event_bus.droop)
+  );
 
+  // --------------------------------------------------------------------------
   // Log
-  assign log_bus.ready              = 1'b1;
-  assign log_bus.err                = 1'b1;
-  assign log_bus.rdata              = '0;
-  assign stat_bus.irq_log           = '0;
-  assign stat_bus.log_drop_count    = '0;
-
-  // Inputs of the units above
-  logic unused_inputs;
-  assign unused_inputs = ^{tmargin, act_valid, act_count, work_count, therm_code, therm_valid,
-                           droop_bus.bridge_req, droop_bus.bridge_level,
-                           event_bus.ev_regs, event_bus.ev_telem, event_bus.ev_limit,
-                           event_bus.ev_dvfs};
+  // --------------------------------------------------------------------------
+  lyr_log u_log (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .cfg     (cfg_bus.log),
+    .tick    (tick_bus.unit),
+    .telem   (telem_bus.log),
+    .proxy   (proxy_bus.log),
+    .dvfs    (dvfs_bus.log),
+    .events  (event_bus.log),
+    .log_bus (log_bus.log),
+    .stat    (stat_bus.log)
+  );
 
 endmodule

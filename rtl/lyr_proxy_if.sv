@@ -9,12 +9,18 @@ interface lyr_proxy_if;
   pwr_t                        rail_est;
   logic [NUM_CLUSTERS-1:0]     cluster_valid;
   pwr_t [NUM_CLUSTERS-1:0]     cluster_pwr;
-  logic [15:0]                 scale;
+  scale_t                      scale;
+  logic                        cal_frozen;
+  logic                        scale_at_min;
+  logic                        scale_at_max;
 
-  modport proxy (output rail_est_valid, rail_est, cluster_valid, cluster_pwr, scale);
+  modport proxy (
+    output rail_est_valid, rail_est, cluster_valid, cluster_pwr, scale,
+    output cal_frozen, scale_at_min, scale_at_max
+  );
   modport limit (input rail_est_valid, rail_est);
   modport climb (input rail_est_valid, rail_est, cluster_valid, cluster_pwr);
   modport log   (input cluster_valid, cluster_pwr);
-  modport regs  (input rail_est, cluster_pwr, scale);
+  modport regs  (input rail_est, cluster_pwr, scale, cal_frozen, scale_at_min, scale_at_max);
 
 endinterface

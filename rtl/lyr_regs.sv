@@ -30,6 +30,7 @@ module lyr_regs
     lyr_proxy_if.regs   proxy,
     lyr_climb_if.regs   climb,
     lyr_therm_if.regs   therm,
+    lyr_droop_if.regs   droop,
     lyr_grant_if.regs   grant,
     lyr_dvfs_if.regs    dvfs,
     lyr_stat_if.regs    stat,
@@ -62,6 +63,7 @@ module lyr_regs
   logic                                    setup_active;
   logic                                    setup_table;
   logic                                    setup_log;
+  logic                                    setup_unit;
   logic                                    setup_writable;
   logic                                    setup_err;
   logic [  APB_DATA_W-1:0]                 setup_rdata;
@@ -69,6 +71,7 @@ module lyr_regs
   logic [DIRECT_WORDS-1:0][APB_DATA_W-1:0] direct_word;
   logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_shadow;
   logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_active;
+  logic [  UNIT_WORDS-1:0][APB_DATA_W-1:0] unit_word;
   logic                                    table_hit;
   logic [  APB_DATA_W-1:0]                 table_rdata;
   logic                                    table_locked;
@@ -87,6 +90,8 @@ module lyr_regs
                         (setup_word[5:0] < 6'(SH_WORDS));
   assign setup_active = setup_in_range && (setup_region == REGION_ACTIVE) &&
                         (setup_word[5:0] < 6'(SH_WORDS));
+  assign setup_unit = setup_in_range && (setup_region == REGION_UNIT) &&
+                      (setup_word[5:0] < 6'(UNIT_WORDS));
   assign setup_table = setup_in_range && table_hit;
   assign setup_log = setup_in_range && setup_word[9];
 
@@ -98,7 +103,7 @@ module lyr_regs
       setup_writable = !table_locked;
     end else if (setup_direct) begin
       case (int'(setup_word[5:0]))
-        DIR_CTRL, DIR_COMMIT, DIR_FAULT_CLEAR, DIR_IRQ_STATUS, DIR_IRQ_ENABLE:
+        DIR_CTRL, DIR_COMMIT, DIR_FAULT_CLEAR, DIR_IRQ_STATUS, DIR_IRQ_ENABLE, DIR_LOG_CLEAR:
         setup_writable = 1'b1;
         default: setup_writable = 1'b0;
       endcase
@@ -112,7 +117,7 @@ module lyr_regs
     end else if (pwrite) begin
       setup_err = !setup_writable;
     end else begin
-      setup_err = !(setup_direct || setup_shadow || setup_active || setup_table);
+      setup_err = !(setup_direct || setup_shadow || setup_active || setup_table || setup_unit);
     end
   end
 
@@ -141,6 +146,8 @@ module lyr_regs
         setup_rdata = active_rdata;
       end else if (setup_table) begin
         setup_rdata = table_rdata;
+      end else if (setup_unit) begin
+        setup_rdata = unit_word[setup_word[3:0]];
       end
     end
   end
@@ -234,6 +241,7 @@ module lyr_regs
   logic                  fault_clear_write;
   logic                  irq_status_write;
   logic                  irq_enable_write;
+  logic                  log_clear_write;
 
   assign write_fire = complete && write_q && !err_q && !log_q;
 
@@ -254,6 +262,20 @@ module lyr_regs
                              pwdata[0];
   assign irq_status_write = direct_write && (word_q[5:0] == 6'(DIR_IRQ_STATUS));
   assign irq_enable_write = direct_write && (word_q[5:0] == 6'(DIR_IRQ_ENABLE));
+  assign log_clear_write = direct_write && (word_q[5:0] == 6'(DIR_LOG_CLEAR)) && pstrb[0];
+
+  // Log clears are pulses in the cycle after the write
+  logic [LOG_CLEAR_W-1:0] log_clear_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_clear_q <= '0;
+    end else begin
+      log_clear_q <= log_clear_write ? pwdata[LOG_CLEAR_W-1:0] : '0;
+    end
+  end
+
+  assign log_bus.clear = log_clear_q;
 
   // ==========================================================================
   // Shadow, active and table banks
@@ -585,11 +607,33 @@ module lyr_regs
     direct_word[DIR_RAIL_VMED] = {4'd0, telem.v_med[RAIL_UNCORE], 4'd0, telem.v_med[RAIL_COMPUTE]};
     direct_word[DIR_RAIL_IMED] = {4'd0, telem.i_med[RAIL_UNCORE], 4'd0, telem.i_med[RAIL_COMPUTE]};
 
-    // Planned units
+    // Proxy
     direct_word[DIR_PROXY_RAIL] = 32'(proxy.rail_est);
     direct_word[DIR_PROXY_SCALE] = 32'(proxy.scale);
+    direct_word[DIR_PROXY_STATUS] = {29'd0, proxy.scale_at_max, proxy.scale_at_min, proxy.cal_frozen};
+
+    // Climber
+    direct_word[DIR_CLIMB_STATUS] = {
+      7'd0, climb.pair_active, climb.skip_mask, climb.discard_mask, climb.sign_pattern
+    };
+    direct_word[DIR_CLIMB_PAIRS] = 32'(climb.pair_count);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      direct_word[DIR_CLIMB_STEP][CLIMB_STEP_W*c+:CLIMB_STEP_W] = climb.step[c];
+    end
+
+    // Thermal
     for (int z = 0; z < NUM_ZONES; z++) begin
       direct_word[DIR_ZONE_TEMP0+z] = {15'd0, therm.zone_stale[z], 6'd0, therm.zone_temp[z]};
+    end
+    direct_word[DIR_THERM_STATUS] = {therm.sensor_stale, 7'd0, therm.throttling};
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      direct_word[DIR_THERM_CEIL0+(c>>2)][8*(c&3)+:FCODE_W] = therm.ceiling[c];
+    end
+
+    // Droop response
+    direct_word[DIR_DROOP_STATUS] = {16'd0, droop.stretch, droop.droop_active};
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      direct_word[DIR_THROTTLE][THROTTLE_W*c+:THROTTLE_W] = droop.throttle[c];
     end
 
     // Counters
@@ -606,6 +650,18 @@ module lyr_regs
     direct_word[DIR_OVERRUN] = 32'(stat.overrun_count);
     direct_word[DIR_PAIR_DISCARD] = 32'(stat.pair_discard_count);
     direct_word[DIR_LOG_DROP] = 32'(stat.log_drop_count);
+  end
+
+  // --------------------------------------------------------------------------
+  // Unit readback words
+  // --------------------------------------------------------------------------
+  always_comb begin
+    unit_word = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      unit_word[UNIT_PROXY_CLUSTER0+c] = 32'(proxy.cluster_pwr[c]);
+      unit_word[UNIT_CLIMB_GT0+(c>>1)][16*(c&1)+:GRAD_W] = climb.grad_t_filt[c];
+      unit_word[UNIT_CLIMB_GP0+(c>>1)][16*(c&1)+:GRAD_W] = climb.grad_p_filt[c];
+    end
   end
 
   // --------------------------------------------------------------------------

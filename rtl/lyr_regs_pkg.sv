@@ -10,11 +10,13 @@ package lyr_regs_pkg;
   // Word index is paddr[11:2]; paddr[15:12] must be zero
   localparam int unsigned WORD_W       = 10;
   localparam int unsigned DIRECT_WORDS = 64;
-  localparam int unsigned SH_WORDS     = 49;
+  localparam int unsigned SH_WORDS     = 52;
+  localparam int unsigned UNIT_WORDS   = 16;
 
   localparam logic [3:0] REGION_DIRECT = 4'h0;
   localparam logic [3:0] REGION_SHADOW = 4'h1;
   localparam logic [3:0] REGION_ACTIVE = 4'h2;
+  localparam logic [3:0] REGION_UNIT   = 4'h7;
 
   // Table words
   localparam logic [WORD_W-1:0] TBL_SAFE_WORD = 10'h0C0;
@@ -37,6 +39,10 @@ package lyr_regs_pkg;
   localparam int unsigned DIR_TIMESTAMP      = 8;
   localparam int unsigned DIR_EPOCH_COUNT    = 9;
   localparam int unsigned DIR_TABLE_ERR_INFO = 10;
+  localparam int unsigned DIR_DROOP_STATUS   = 11;
+  localparam int unsigned DIR_THROTTLE       = 12;
+  localparam int unsigned DIR_THERM_STATUS   = 13;
+  localparam int unsigned DIR_THERM_CEIL0    = 14;
   localparam int unsigned DIR_FCODE_ACK0     = 16;
   localparam int unsigned DIR_GRANT0         = 18;
   localparam int unsigned DIR_CLK_STATUS     = 20;
@@ -53,6 +59,9 @@ package lyr_regs_pkg;
   localparam int unsigned DIR_PROXY_RAIL     = 33;
   localparam int unsigned DIR_PROXY_SCALE    = 34;
   localparam int unsigned DIR_CLIMB_BASE0    = 35;
+  localparam int unsigned DIR_CLIMB_STATUS   = 37;
+  localparam int unsigned DIR_CLIMB_PAIRS    = 38;
+  localparam int unsigned DIR_CLIMB_STEP     = 39;
   localparam int unsigned DIR_ZONE_TEMP0     = 40;
   localparam int unsigned DIR_DROOP_COUNT0   = 49;
   localparam int unsigned DIR_REG_RETRY      = 53;
@@ -61,9 +70,25 @@ package lyr_regs_pkg;
   localparam int unsigned DIR_OVERRUN        = 56;
   localparam int unsigned DIR_PAIR_DISCARD   = 57;
   localparam int unsigned DIR_LOG_DROP       = 58;
+  localparam int unsigned DIR_PROXY_STATUS   = 59;
+  localparam int unsigned DIR_LOG_CLEAR      = 60;
 
-  // Words 11 to 15, 37 to 39 and 59 to 63 are unmapped
-  localparam logic [DIRECT_WORDS-1:0] DIRECT_MAPPED = 64'h07FF_FF1F_FFFF_07FF;
+  // Words 61 to 63 are unmapped
+  localparam logic [DIRECT_WORDS-1:0] DIRECT_MAPPED = 64'h1FFF_FFFF_FFFF_FFFF;
+
+  // --------------------------------------------------------------------------
+  // Unit readback words, word index within 0x700 to 0x73C
+  // --------------------------------------------------------------------------
+  localparam int unsigned UNIT_PROXY_CLUSTER0 = 0;
+  localparam int unsigned UNIT_CLIMB_GT0      = 8;
+  localparam int unsigned UNIT_CLIMB_GP0      = 12;
+
+  // --------------------------------------------------------------------------
+  // LOG_CLEAR bits
+  // --------------------------------------------------------------------------
+  localparam int unsigned LOG_CLEAR_RESIDENCY = 0;
+  localparam int unsigned LOG_CLEAR_ENERGY    = 1;
+  localparam int unsigned LOG_CLEAR_EVENTS    = 2;
 
   // --------------------------------------------------------------------------
   // Shadowed registers, word index within 0x100 to 0x1C0
@@ -105,6 +130,9 @@ package lyr_regs_pkg;
   localparam int unsigned SH_PROXY_SCALE_RANGE = 46;
   localparam int unsigned SH_PROXY_BASE        = 47;
   localparam int unsigned SH_LOG_CFG           = 48;
+  localparam int unsigned SH_PROXY_LEAK        = 49;
+  localparam int unsigned SH_PROXY_DYN         = 50;
+  localparam int unsigned SH_CLIMB_CFG3        = 51;
 
   function automatic logic [31:0] sh_reset(input int unsigned index);
     if ((index >= SH_THERM_THRESH0) && (index < SH_THERM_CFG)) begin
@@ -139,13 +167,16 @@ package lyr_regs_pkg;
       SH_CLIMB_CFG0:        return 32'h2000_2814;
       SH_CLIMB_CFG1:        return 32'h0002_ACE1;
       SH_CLIMB_CFG2:        return 32'h0010_0000;
-      SH_THERM_CFG:         return 32'h43FF_0010;
+      SH_THERM_CFG:         return 32'h43FF_4010;
       SH_THERM_TIME:        return 32'h0010_0064;
       SH_THERM_FLOOR:       return 32'h0000_0010;
       SH_PROXY_VMAP:        return 32'h0000_0100;
       SH_PROXY_CAL:         return 32'h0001_0064;
       SH_PROXY_SCALE_RANGE: return 32'hFFFF_0000;
       SH_LOG_CFG:           return 32'h0000_FFFF;
+      SH_PROXY_LEAK:        return 32'h7000_9000;
+      SH_PROXY_DYN:         return 32'h0000_0010;
+      SH_CLIMB_CFG3:        return 32'h0000_0008;
       default:              return 32'h0000_0000;
     endcase
   endfunction
@@ -177,13 +208,16 @@ package lyr_regs_pkg;
       SH_CLIMB_CFG1:   return 32'h03FF_FFFF;
       SH_CLIMB_CFG2:   return 32'h00FF_3F3F;
       SH_CLIMB_DEAD:   return 32'h0000_FFFF;
-      SH_THERM_CFG:    return 32'hF3FF_03FF;
+      SH_THERM_CFG:    return 32'hF3FF_F3FF;
       SH_THERM_TIME:   return 32'h00FF_FFFF;
       SH_THERM_FLOOR:  return 32'h0000_00FF;
       SH_PROXY_VMAP:   return 32'h0FFF_FFFF;
       SH_PROXY_CAL:    return 32'h00FF_FFFF;
       SH_PROXY_BASE:   return 32'h0003_FFFF;
       SH_LOG_CFG:      return 32'h0000_FFFF;
+      SH_PROXY_LEAK:   return 32'hF3FF_FFFF;
+      SH_PROXY_DYN:    return 32'hFFFF_001F;
+      SH_CLIMB_CFG3:   return 32'h0000_000F;
       default:         return 32'hFFFF_FFFF;
     endcase
   endfunction

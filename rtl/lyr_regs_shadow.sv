@@ -147,6 +147,7 @@ module lyr_regs_shadow
     climb_cfg.p_shift    = active[SH_CLIMB_CFG2][13:8];
     climb_cfg.phase_thr  = active[SH_CLIMB_CFG2][23:16];
     climb_cfg.dead_band  = active[SH_CLIMB_DEAD][15:0];
+    climb_cfg.lambda_shift = active[SH_CLIMB_CFG3][3:0];
   end
 
   always_comb begin
@@ -159,6 +160,7 @@ module lyr_regs_shadow
     therm_cfg.step_us    = active[SH_THERM_TIME][15:0];
     therm_cfg.stale_us   = active[SH_THERM_TIME][23:16];
     therm_cfg.floor      = active[SH_THERM_FLOOR][7:0];
+    therm_cfg.step_codes = active[SH_THERM_CFG][15:12];
   end
 
   always_comb begin
@@ -169,6 +171,12 @@ module lyr_regs_shadow
     proxy_cfg.scale_min   = active[SH_PROXY_SCALE_RANGE][15:0];
     proxy_cfg.scale_max   = active[SH_PROXY_SCALE_RANGE][31:16];
     proxy_cfg.base_power  = active[SH_PROXY_BASE][PWR_W-1:0];
+    proxy_cfg.leak_v_base  = active[SH_PROXY_LEAK][11:0];
+    proxy_cfg.leak_v_shift = active[SH_PROXY_LEAK][15:12];
+    proxy_cfg.leak_t_base  = active[SH_PROXY_LEAK][25:16];
+    proxy_cfg.leak_t_shift = active[SH_PROXY_LEAK][31:28];
+    proxy_cfg.dyn_shift    = active[SH_PROXY_DYN][4:0];
+    proxy_cfg.cal_dead     = active[SH_PROXY_DYN][31:16];
   end
 
   assign log_cfg.event_mask = active[SH_LOG_CFG][15:0];

@@ -181,7 +181,7 @@ def report(table, holes, out):
 # ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1800)
@@ -195,7 +195,7 @@ def main():
     root = Path.cwd()
     out = Path(args.build)
     out.mkdir(parents=True, exist_ok=True)
-    rows = parse_list(args.list)
+    rows = [row for listing in args.list for row in parse_list(listing)]
     tops = sorted({row["top"] for row in rows})
 
     # Build each testbench

@@ -477,6 +477,11 @@ module tb;
   `include "tests_regs.svh"
   `include "tests_seq.svh"
   `include "tests_power.svh"
+  `include "tests_droop.svh"
+  `include "tests_therm.svh"
+  `include "tests_proxy.svh"
+  `include "tests_climb.svh"
+  `include "tests_log.svh"
 
   initial begin
     bit found;
@@ -493,6 +498,21 @@ module tb;
     end
     if (!found) begin
       run_power_test(test_name, found);
+    end
+    if (!found) begin
+      run_droop_test(test_name, found);
+    end
+    if (!found) begin
+      run_therm_test(test_name, found);
+    end
+    if (!found) begin
+      run_proxy_test(test_name, found);
+    end
+    if (!found) begin
+      run_climb_test(test_name, found);
+    end
+    if (!found) begin
+      run_log_test(test_name, found);
     end
     if (!found) begin
       error($sformatf("unknown test '%s'", test_name));

@@ -1,0 +1,10 @@
+// ============================================================================
+// tests_therm.svh : top-level tests of the therm unit
+// ============================================================================
+
+task automatic run_therm_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
