@@ -166,7 +166,8 @@ def main():
         have = [r for r in rows if r["unit"] == unit]
         draw = 0
         while len(have) < args.count and draw < 50 * args.count:
-            kind = "control" if (len(have) + draw) % 2 == 0 else "datapath"
+            # A failed draw retries the same kind, so a unit's rows alternate
+            kind = "control" if len(have) % 2 == 0 else "datapath"
             draw += 1
             choice = [c for c in pool if c[3] == kind] or pool
             source = seed_file(Path(args.work), f"{args.seed}:{unit}:{len(have)}:{draw}")
