@@ -115,9 +115,17 @@ elab-run:
 # ----------------------------------------------------------------------------
 SYNTH_DIR = $(BUILD)/synth
 
+# Enable checkers whose flop totals must match the synthesized units
+CENSUS_TOP   ?= lyr_census_top
+CENSUS_TB    ?= dv/tb/lyr_census_top.sv
+CENSUS_SVA   ?= rtl/sva/lyr_limit_sva.sv rtl/sva/lyr_proxy_sva.sv rtl/sva/lyr_climb_sva.sv
+CENSUS_UNITS ?= u_limit u_proxy u_climb
+CENSUS_TABLE ?= syn/flop_census.tsv
+
 .PHONY: synth-run
 synth-run:
 	$(call REQUIRE_TOOL,$(GATESYN))
+	$(call REQUIRE_TOOL,$(POPPY))
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	$(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SDC) $(SYNTH_DIR) $(JOBS) \
@@ -125,6 +133,10 @@ synth-run:
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py --log $(SYNTH_DIR)/synth.log \
 	  --netlist $(SYNTH_DIR)/$(TOP).v --out $(SYNTH_DIR)/summary.rpt
+	$(POPPY) sim -f $(RTL_F) -f $(MACRO_F) $(CENSUS_SVA) $(CENSUS_TB) --top $(CENSUS_TOP) \
+	  > $(SYNTH_DIR)/census.log 2>&1 || { tail -20 $(SYNTH_DIR)/census.log; exit 1; }
+	$(PYTHON) scripts/flop_census.py --census $(SYNTH_DIR)/census.log --summary $(SYNTH_DIR)/summary.rpt \
+	  --table $(CENSUS_TABLE) --units $(CENSUS_UNITS) --out $(SYNTH_DIR)/census.rpt
 
 # ----------------------------------------------------------------------------
 # Coverage: Verilator line, branch and expression counts over the regression
