@@ -268,8 +268,11 @@ package lyr_pkg;
   localparam int unsigned UNIT_LOG      = 10;
 
   localparam logic [31:0] UNITS_PRESENT = (32'd1 << UNIT_REGS) | (32'd1 << UNIT_TIMEBASE) |
-                                          (32'd1 << UNIT_TELEM) | (32'd1 << UNIT_LIMIT) |
-                                          (32'd1 << UNIT_ARB) | (32'd1 << UNIT_DVFS);
+                                          (32'd1 << UNIT_TELEM) | (32'd1 << UNIT_PROXY) |
+                                          (32'd1 << UNIT_LIMIT) | (32'd1 << UNIT_CLIMB) |
+                                          (32'd1 << UNIT_THERM) | (32'd1 << UNIT_DROOP) |
+                                          (32'd1 << UNIT_ARB) | (32'd1 << UNIT_DVFS) |
+                                          (32'd1 << UNIT_LOG);
 
   localparam logic [31:0] BLOCK_ID      = 32'h4C59_0100;
 

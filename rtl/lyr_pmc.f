@@ -31,9 +31,25 @@ rtl/lyr_dvfs_rail.sv
 rtl/lyr_dvfs_clk.sv
 rtl/lyr_dvfs_event.sv
 rtl/lyr_dvfs.sv
+rtl/lyr_proxy_capture.sv
+rtl/lyr_proxy_cal.sv
+rtl/lyr_proxy_event.sv
 rtl/lyr_proxy.sv
+rtl/lyr_climb_meas.sv
+rtl/lyr_climb_seq.sv
+rtl/lyr_climb_step.sv
+rtl/lyr_climb_grad.sv
 rtl/lyr_climb.sv
+rtl/lyr_therm_sensor.sv
+rtl/lyr_therm_zone.sv
 rtl/lyr_therm.sv
+rtl/lyr_droop_channel.sv
 rtl/lyr_droop.sv
+rtl/lyr_log_lookup.sv
+rtl/lyr_log_residency.sv
+rtl/lyr_log_rail.sv
+rtl/lyr_log_energy.sv
+rtl/lyr_log_collect.sv
+rtl/lyr_log_fifo.sv
 rtl/lyr_log.sv
 rtl/lyr_pmc.sv

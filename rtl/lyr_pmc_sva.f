@@ -8,3 +8,8 @@ rtl/sva/lyr_telem_sva.sv
 rtl/sva/lyr_limit_sva.sv
 rtl/sva/lyr_arb_sva.sv
 rtl/sva/lyr_dvfs_sva.sv
+rtl/sva/lyr_proxy_sva.sv
+rtl/sva/lyr_climb_sva.sv
+rtl/sva/lyr_therm_sva.sv
+rtl/sva/lyr_droop_sva.sv
+rtl/sva/lyr_log_sva.sv
