@@ -20,18 +20,135 @@ module lyr_droop
     lyr_event_if.droop events
 );
 
-  // Not built yet: no droop, no throttle
-  assign stretch_req        = '0;
-  assign throttle_level     = '0;
-  assign droop.droop_active = '0;
-  assign droop.stretch      = '0;
-  assign droop.throttle     = '0;
-  assign stat.irq_droop     = '0;
-  assign stat.droop_count   = '0;
-  assign events.ev_droop    = '0;
+  // ==========================================================================
+  // Cluster channels
+  // ==========================================================================
+  logic      [NUM_CLUSTERS-1:0] start;
+  logic      [NUM_CLUSTERS-1:0] active;
+  logic      [NUM_CLUSTERS-1:0] stretch;
+  throttle_t [NUM_CLUSTERS-1:0] level_next;
+  count_t    [NUM_CLUSTERS-1:0] count;
+  count_t    [NUM_CLUSTERS-1:0] count_next;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_channel
+    lyr_droop_channel u_channel (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tmargin   (tmargin[c]),
+        .cfg       (cfg.droop_cfg),
+        .start     (start[c]),
+        .active    (active[c]),
+        .stretch   (stretch[c]),
+        .level_next(level_next[c]),
+        .count     (count[c]),
+        .count_next(count_next[c])
+    );
+  end
+
+  // ==========================================================================
+  // Throttle merge
+  // ==========================================================================
+  throttle_t                    oc_level;
+  throttle_t [NUM_CLUSTERS-1:0] bridge_level;
+  throttle_t [NUM_CLUSTERS-1:0] merged;
+  throttle_t [NUM_CLUSTERS-1:0] throttle_q;
+
+  function automatic throttle_t max_level(input throttle_t a, input throttle_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  assign oc_level = telem.oc_alert[RAIL_COMPUTE] ? cfg.droop_cfg.oc_level : '0;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      bridge_level[c] = droop.bridge_req[c] ? droop.bridge_level : '0;
+      merged[c]       = max_level(level_next[c], max_level(oc_level, bridge_level[c]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      throttle_q <= '0;
+    end else begin
+      throttle_q <= merged;
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+  logic irq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |start;
+    end
+  end
+
+  always_comb begin
+    stat.irq_droop            = '0;
+    stat.irq_droop[IRQ_DROOP] = irq_q;
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // The lowest pending cluster is sent first. A cluster that starts again
+  // while its event waits keeps the one slot.
+  logic   [ NUM_CLUSTERS-1:0] ev_pending_q;
+  logic   [ NUM_CLUSTERS-1:0] ev_candidates;
+  logic   [ NUM_CLUSTERS-1:0] ev_grant;
+  logic   [CLUSTER_IDX_W-1:0] ev_index;
+  logic                       ev_send;
+  event_t                     ev_q;
+
+  assign ev_candidates = ev_pending_q | start;
+  assign ev_grant      = ev_candidates & (~ev_candidates + NUM_CLUSTERS'(1));
+  assign ev_send       = (ev_candidates != '0);
+
+  always_comb begin
+    ev_index = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      ev_index |= ev_grant[c] ? CLUSTER_IDX_W'(c) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_pending_q <= '0;
+    end else if (ev_send) begin
+      ev_pending_q <= ev_candidates & ~ev_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_q <= '0;
+    end else if (ev_send) begin
+      ev_q.valid <= 1'b1;
+      ev_q.code  <= EV_DROOP;
+      ev_q.index <= 4'(ev_index);
+      ev_q.data  <= count_next[ev_index];
+    end else if (ev_q.valid) begin
+      ev_q <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign stretch_req        = stretch;
+  assign throttle_level     = throttle_q;
+  assign droop.droop_active = active;
+  assign droop.stretch      = stretch;
+  assign droop.throttle     = throttle_q;
+  assign stat.droop_count   = count;
+  assign events.ev_droop    = ev_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, tmargin, cfg.enable, cfg.droop_cfg, tick.us_tick,
-                           telem.oc_alert, droop.bridge_req, droop.bridge_level};
+  assign unused_inputs = ^{cfg.enable, tick.us_tick, tick.epoch_tick, tick.pair_phase,
+                           tick.timestamp, telem.oc_alert[RAIL_UNCORE]};
 
 endmodule
