@@ -229,9 +229,17 @@ module lyr_dvfs
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_clk
     fcode_t channel_grant;
+    cut_t   channel_cut;
 
     // The safe grant is applied here at once, ahead of the arbiter's own
     assign channel_grant = safe_active ? cfg.safe.safe_fcode : grant.grant[c];
+
+    // A trip's safe point may hop from its first request. The arbiter's flag
+    // for the trip comes three cycles later, so the trip is taken directly.
+    always_comb begin
+      channel_cut        = grant.cut[c];
+      channel_cut.hop_ok = grant.cut[c].hop_ok || therm.trip;
+    end
 
     lyr_dvfs_clk u_clk (
         .clk          (clk),
@@ -247,7 +255,7 @@ module lyr_dvfs
         .hop_tmo      (cfg.dvfs_cfg.hop_tmo),
         .relock_tmo   (cfg.dvfs_cfg.relock_tmo),
         .grant        (channel_grant),
-        .cut          (grant.cut[c]),
+        .cut          (channel_cut),
         .droop_active (droop.droop_active[c]),
         .freq_code    (freq_code[c]),
         .freq_req     (freq_req[c]),

@@ -340,7 +340,6 @@ module lyr_regs
   logic              check_refuse;
   logic              disable_now;
   logic [TERR_W-1:0] table_err_info_q;
-  logic              fault_clear_q;
 
   // The table compares are registered at the CTRL write itself and applied in
   // the next cycle. No table write can land in between, so the outcome equals
@@ -392,13 +391,6 @@ module lyr_regs
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault_clear_q <= 1'b0;
-    end else begin
-      fault_clear_q <= fault_clear_write;
-    end
-  end
 
   // The outcome of a check is shown to a transfer whose setup cycle is the
   // check cycle itself, so the next transfer always sees it
@@ -411,7 +403,10 @@ module lyr_regs
 
   assign cfg.enable          = ctrl_en_q;
   assign cfg.safe_req        = ctrl_safe_req_q;
-  assign cfg.fault_clear     = fault_clear_q;
+  // The clear reaches the units in the write's own access cycle, so it acts at
+  // the edge that ends it. A fault raised at that same edge is newer than the
+  // write and stays.
+  assign cfg.fault_clear     = fault_clear_write;
 
   // ==========================================================================
   // Commit
