@@ -42,8 +42,8 @@ module lyr_limit
   localparam int unsigned IEXCESS_W    = SAMPLE_W + 2;
   localparam int unsigned STEP_W       = 4;
   localparam int unsigned RISE_W       = 8;
-  localparam int unsigned TERM_W       = YL_W + 2;
-  localparam int unsigned LSUM_W       = LAMBDA_W + 6;
+  localparam int unsigned TERM_W       = YL_W + 1;
+  localparam int unsigned LSUM_W       = TERM_W;
   localparam int unsigned LSHIFT_W     = 4;
   localparam int unsigned PHASE_W      = 4;
   // verilog_format: on
@@ -172,7 +172,8 @@ module lyr_limit
   logic [NUM_WINDOWS-1:0][   ACC_W-1:0] acc_next;
   logic [     IACC_W-1:0]               iacc_next;
   logic [NUM_WINDOWS-1:0][SCOUNT_W-1:0] sample_count_q;
-  logic [   NUM_CHAN-1:0]               due_q;
+  logic [NUM_WINDOWS-1:0]               due_q;
+  logic [   NUM_CHAN-1:0]               chan_due;
 
   assign en_acc     = acc_step_q;
   assign en_restart = cfg.commit;
@@ -183,11 +184,11 @@ module lyr_limit
   // adder inputs.
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_due
     assign window_due[k] = (sample_count_q[k] >= count_last[k]);
-    assign acc_base[k]   = (due_q[k] || restart_q) ? '0 : acc_q[k];
+    assign acc_base[k]   = (chan_due[k] || restart_q) ? '0 : acc_q[k];
     assign acc_next[k]   = acc_base[k] + ACC_W'(total_q);
   end : g_due
 
-  assign iacc_base = (due_q[CHAN_CURRENT] || restart_q) ? '0 : iacc_q;
+  assign iacc_base = (chan_due[CHAN_CURRENT] || restart_q) ? '0 : iacc_q;
   assign iacc_next = iacc_base + IACC_W'(i_snap_q);
 
   // A commit starts a new interval in every window, so that no mean mixes
@@ -213,9 +214,11 @@ module lyr_limit
     if (!rst_n) begin
       due_q <= '0;
     end else if (en_acc) begin
-      due_q <= {window_due[WIN_FAST], window_due};
+      due_q <= window_due;
     end
   end
+
+  assign chan_due = {due_q[WIN_FAST], due_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,7 +289,7 @@ module lyr_limit
   logic                diff_neg_q;
   alpha_t              alpha_q;
 
-  assign en_diff = diff_slot && due_q[diff_chan];
+  assign en_diff = diff_slot && chan_due[diff_chan];
 
   // Four channels fill the two-bit select, so no read passes the end
   pwr_t   [NUM_CHAN-1:0] chan_mean;
@@ -323,15 +326,20 @@ module lyr_limit
   // 4-bit digits and the partial products are added in the rounding stage.
   // They are loaded before each use and carry no reset, which keeps the reset
   // out of the multiplier cone.
-  logic                             en_mul;
-  logic [NUM_PARTS-1:0][PART_W-1:0] part_q;
-  logic                             product_neg_q;
+  logic                                  en_mul;
+  logic [PART_W-DIGIT_W-1:0]             part_first_q;
+  logic [     NUM_PARTS-1:1][PART_W-1:0] part_q;
+  logic                                  product_neg_q;
 
-  assign en_mul = mul_slot && due_q[mul_chan];
+  assign en_mul = mul_slot && chan_due[mul_chan];
 
+  // The lowest digit of the first product lies below the rounding bit and
+  // never carries into it, so it is not stored
   always_ff @(posedge clk) begin
     if (en_mul) begin
-      for (int n = 0; n < NUM_PARTS; n++) begin
+      part_first_q <= (PART_W - DIGIT_W)'(
+          (PART_W'(diff_q) * PART_W'(alpha_q[DIGIT_W-1:0])) >> DIGIT_W);
+      for (int n = 1; n < NUM_PARTS; n++) begin
         part_q[n] <= PART_W'(diff_q) * PART_W'(alpha_q[n*DIGIT_W+:DIGIT_W]);
       end
       product_neg_q <= diff_neg_q;
@@ -348,11 +356,11 @@ module lyr_limit
   logic [RPROD_W-1:0] step_q;
   logic               step_neg_q;
 
-  assign en_round = round_slot && due_q[round_chan];
+  assign en_round = round_slot && chan_due[round_chan];
 
   always_comb begin
-    product_sum = '0;
-    for (int n = 0; n < NUM_PARTS; n++) begin
+    product_sum = MPROD_W'(part_first_q) << DIGIT_W;
+    for (int n = 1; n < NUM_PARTS; n++) begin
       product_sum = product_sum + (MPROD_W'(part_q[n]) << (n * DIGIT_W));
     end
   end
@@ -381,7 +389,7 @@ module lyr_limit
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      en_value[c] = update_slot && (update_chan == CHAN_W'(c)) && due_q[c];
+      en_value[c] = update_slot && (update_chan == CHAN_W'(c)) && chan_due[c];
     end
   end
 
@@ -783,12 +791,13 @@ module lyr_limit
     end
   end
 
+  // The term stays below 2^18 + 2^16 and λ below 2^16, so the sum fits the
+  // term's width and needs no extra sign bit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else if (en_sum) begin
-      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) +
-          LSUM_W'(term_q >>> lambda_shift_q);
+      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) + (term_q >>> lambda_shift_q);
     end
   end
 

@@ -69,9 +69,9 @@ module lyr_limit_sva
   localparam int unsigned W_PHASE        = 4 + 1;
   localparam int unsigned W_COUNT        = NUM_WINDOWS * 10 + 1;
   localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
-                                           + NUM_WINDOWS + 1 + NUM_WINDOWS * PWR_W + SAMPLE_W;
+                                           + NUM_WINDOWS + NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_DIFF         = PWR_W + 1 + ALPHA_W;
-  localparam int unsigned W_MUL          = 4 * (PWR_W + 4) + 1;
+  localparam int unsigned W_MUL          = 4 * (PWR_W + 4) - 4 + 1;
   localparam int unsigned W_ROUND        = (PWR_W + 1) + 1;
   localparam int unsigned W_WINDOW       = PWR_W;
   localparam int unsigned W_IFILT        = SAMPLE_W;
@@ -84,8 +84,8 @@ module lyr_limit_sva
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = PWR_W + 3 + 4 + 2 * LAMBDA_W;
-  localparam int unsigned W_SUM          = LAMBDA_W + 6;
+  localparam int unsigned W_TERM         = PWR_W + 2 + 4 + 2 * LAMBDA_W;
+  localparam int unsigned W_SUM          = PWR_W + 2;
   localparam int unsigned W_LAMBDA       = LAMBDA_W;
   localparam int unsigned W_LAMBDA_VALID = 1;
   // verilog_format: on
