@@ -283,6 +283,10 @@ Offset      Name                 Type  Content
 0x020       TIMESTAMP            RO    µs timestamp
 0x024       EPOCH_COUNT          RO    Epochs since reset
 0x028       TABLE_ERR_INFO       RO    Cause of the last refused enable
+0x02C       DROOP_STATUS         RO    Droop and stretch per cluster
+0x030       THROTTLE             RO    Throttle level at the pins per cluster
+0x034       THERM_STATUS         RO    Zones throttling, stale sensors
+0x038       THERM_CEIL0..1       RO    Thermal ceilings, clusters 0-3, 4-7
 0x040       FCODE_ACK0..1        RO    Acknowledged codes, clusters 0-3, 4-7
 0x048       GRANT0..1            RO    Arbiter grants, clusters 0-3, 4-7
 0x050       CLK_STATUS           RO    Clock busy and fault per cluster
@@ -299,6 +303,9 @@ Offset      Name                 Type  Content
 0x084       PROXY_RAIL           RO    Proxy rail estimate
 0x088       PROXY_SCALE          RO    Proxy calibration scale
 0x08C       CLIMB_BASE0..1       RO    Climber base codes, clusters 0-3, 4-7
+0x094       CLIMB_STATUS         RO    Sign pattern and pair state
+0x098       CLIMB_PAIRS          RO    Completed climber pairs
+0x09C       CLIMB_STEP           RO    Climber step size per cluster
 0x0A0       ZONE_TEMP0..8        RO    Zone temperatures (0x0A0 to 0x0C0)
 0x0C4       DROOP_COUNT0..3      RO    Droop events, two clusters a word
 0x0D4       REG_RETRY            RO    Regulator retries per rail
@@ -307,6 +314,8 @@ Offset      Name                 Type  Content
 0x0E0       OVERRUN              RO    Activity overruns
 0x0E4       PAIR_DISCARD         RO    Discarded climber pairs
 0x0E8       LOG_DROP             RO    Dropped log events
+0x0EC       PROXY_STATUS         RO    Calibration frozen, scale at a bound
+0x0F0       LOG_CLEAR            WO    Clears log counters, energy or events
 0x100       MODE                 SH    Mode, droop response
 0x104       TIMEBASE             SH    Cycles per µs, epoch length
 0x108       FMAX0..1             SH    Firmware maximum frequency
@@ -336,7 +345,7 @@ Offset      Name                 Type  Content
 0x178       CLIMB_CFG2           SH    Climber shifts and phase threshold
 0x17C       CLIMB_DEAD           SH    Climber dead band
 0x180       THERM_THRESH0..8     SH    Zone thresholds (0x180 to 0x1A0)
-0x1A4       THERM_CFG            SH    Hysteresis, trip code, trip count
+0x1A4       THERM_CFG            SH    Hysteresis, step, trip code, trip count
 0x1A8       THERM_TIME           SH    Step interval, sensor staleness
 0x1AC       THERM_FLOOR          SH    Thermal ceiling floor
 0x1B0       PROXY_VMAP           SH    Voltage map while stale
@@ -344,6 +353,9 @@ Offset      Name                 Type  Content
 0x1B8       PROXY_SCALE_RANGE    SH    Calibration scale bounds
 0x1BC       PROXY_BASE           SH    Base power of the rail estimate
 0x1C0       LOG_CFG              SH    Event mask
+0x1C4       PROXY_LEAK           SH    Leakage table grid
+0x1C8       PROXY_DYN            SH    Activity shift, calibration dead band
+0x1CC       CLIMB_CFG3           SH    Binary point of λ in the step rule
 0x200       (active copies)      RO    Active copy of each SH register
                                        at its offset plus 0x100
 0x300       SAFE                 TBL   Safe point
@@ -352,12 +364,16 @@ Offset      Name                 Type  Content
 0x500       LEAK0..63            TBL   Leakage table (0x500 to 0x5FC)
 0x600       ACT_WEIGHT0..15      TBL   Activity weights (0x600 to 0x63C)
 0x640       ZONE_MAP0..15        TBL   Sensor zone map (0x640 to 0x67C)
+0x700       PROXY_CLUSTER0..7    RO    Cluster power estimates (0x700 to 0x71C)
+0x720       CLIMB_GT0..3         RO    Throughput gradients (0x720 to 0x72C)
+0x730       CLIMB_GP0..3         RO    Power gradients (0x730 to 0x73C)
 0x800       (log windows)        RO    Section 5.6
 ==========  ===================  ====  ==========================================
 
 The active copy of an SH register is at its offset plus 0x100 for every SH
-offset from 0x100 to 0x1C0. Offsets between 0x200 and 0x2FC that have no SH
-register at minus 0x100 are unmapped.
+offset from 0x100 to 0x1CC. Offsets between 0x200 and 0x2FC that have no SH
+register at minus 0x100 are unmapped, and so are 0x0F4 to 0x0FC and 0x740 to
+0x7FC.
 
 5.2 Direct registers
 --------------------
@@ -376,7 +392,7 @@ Bits     Field     Reset      Description
 
 One bit per unit, set when the unit is present: 0 regs, 1 timebase, 2 telem,
 3 proxy, 4 limit, 5 climb, 6 therm, 7 droop, 8 arb, 9 dvfs, 10 log. The
-present build reads 0x00000317.
+present build reads 0x000007FF.
 
 .. rubric:: CTRL (0x008, RW)
 
@@ -454,48 +470,77 @@ The table below gives the fields of the read-only status registers. Codes of
 clusters 0 to 3 are in the first word of a pair, in bytes 0 to 3, and clusters
 4 to 7 in the second.
 
-================  ==========================================================
-Register          Fields
-================  ==========================================================
-TIMESTAMP         [31:0] µs timestamp of the timebase
-EPOCH_COUNT       [31:0] epoch boundaries since reset, wraps
-TABLE_ERR_INFO    [0] compute table not monotone, [1] uncore table not
-                  monotone, [2] SAFE.FCODE zero or above compute entry 0,
-                  [3] SAFE.VCODE_C below compute entry 0, [4] SAFE.VCODE_U
-                  below uncore entry 0. Written at each refused enable,
-                  cleared at a successful one.
-FCODE_ACK0..1     acknowledged frequency code per cluster
-GRANT0..1         arbiter grant per cluster
-CLK_STATUS        [7:0] clock busy, [15:8] clock fault
-RAIL_STATUS       [7:0] acknowledged compute code, [15:8] acknowledged
-                  uncore code, [23:16] compute target, [31:24] uncore target
-RAIL_PWR          [15:0] compute, [31:16] uncore
-TOTAL_PWR         [17:0] total power taken by the limiter in the last µs
-WINDOW0..2        [17:0] window value
-HEADROOM          [18:0] signed headroom, sign-extended to 32 bits
-LAMBDA            [15:0] λ
-CEILING           [7:0] limiter ceiling, [8] ceiling active, [23:16]
-                  overcurrent ceiling code, [24] overcurrent ceiling active
-I_FILT            [11:0] filtered compute current
-RAIL_VMED         [11:0] compute median voltage, [27:16] uncore
-RAIL_IMED         [11:0] compute median current, [27:16] uncore
-PROXY_RAIL        [17:0] proxy rail estimate
-PROXY_SCALE       [15:0] proxy scale
-CLIMB_BASE0..1    climber base code per cluster
-ZONE_TEMP0..8     [9:0] zone temperature, [16] zone stale
-DROOP_COUNT0..3   [15:0] even cluster, [31:16] odd cluster
-REG_RETRY         [15:0] compute, [31:16] uncore
-REG_UNEXP         [15:0] compute, [31:16] uncore
-CLK_UNEXP         [15:0] all clusters
-OVERRUN           [15:0] all clusters
-PAIR_DISCARD      [15:0] pairs
-LOG_DROP          [15:0] events
-================  ==========================================================
+==================  ==========================================================
+Register            Fields
+==================  ==========================================================
+TIMESTAMP           [31:0] µs timestamp of the timebase
+EPOCH_COUNT         [31:0] epoch boundaries since reset, wraps
+TABLE_ERR_INFO      [0] compute table not monotone, [1] uncore table not
+                    monotone, [2] SAFE.FCODE zero or above compute entry 0,
+                    [3] SAFE.VCODE_C below compute entry 0, [4] SAFE.VCODE_U
+                    below uncore entry 0. Written at each refused enable,
+                    cleared at a successful one.
+DROOP_STATUS        [7:0] droop active per cluster, [15:8] ``stretch_req``
+                    per cluster
+THROTTLE            [3c+2:3c] throttle level at the pins, cluster c
+THERM_STATUS        [8:0] zone throttling, [31:16] sensor stale
+THERM_CEIL0..1      thermal ceiling per cluster
+FCODE_ACK0..1       acknowledged frequency code per cluster
+GRANT0..1           arbiter grant per cluster
+CLK_STATUS          [7:0] clock busy, [15:8] clock fault
+RAIL_STATUS         [7:0] acknowledged compute code, [15:8] acknowledged
+                    uncore code, [23:16] compute target, [31:24] uncore target
+RAIL_PWR            [15:0] compute, [31:16] uncore
+TOTAL_PWR           [17:0] total power taken by the limiter in the last µs
+WINDOW0..2          [17:0] window value
+HEADROOM            [18:0] signed headroom, sign-extended to 32 bits
+LAMBDA              [15:0] λ
+CEILING             [7:0] limiter ceiling, [8] ceiling active, [23:16]
+                    overcurrent ceiling code, [24] overcurrent ceiling active
+I_FILT              [11:0] filtered compute current
+RAIL_VMED           [11:0] compute median voltage, [27:16] uncore
+RAIL_IMED           [11:0] compute median current, [27:16] uncore
+PROXY_RAIL          [17:0] proxy rail estimate
+PROXY_SCALE         [15:0] proxy scale
+CLIMB_BASE0..1      climber base code per cluster
+CLIMB_STATUS        [7:0] sign pattern of the present pair, [15:8] clusters
+                    whose last pair was discarded, [23:16] clusters left out
+                    of the present or last pair, [24] pair in progress
+CLIMB_PAIRS         [15:0] completed pairs
+CLIMB_STEP          [4c+3:4c] step size of cluster c
+ZONE_TEMP0..8       [9:0] zone temperature, [16] zone stale
+DROOP_COUNT0..3     [15:0] even cluster, [31:16] odd cluster
+REG_RETRY           [15:0] compute, [31:16] uncore
+REG_UNEXP           [15:0] compute, [31:16] uncore
+CLK_UNEXP           [15:0] all clusters
+OVERRUN             [15:0] all clusters
+PAIR_DISCARD        [15:0] pairs
+LOG_DROP            [15:0] events
+PROXY_STATUS        [0] calibration frozen, [1] scale at SCALE_MIN, [2] scale
+                    at SCALE_MAX
+PROXY_CLUSTER0..7   [17:0] power estimate of cluster 0 to 7
+CLIMB_GT0..3        filtered throughput gradient, [15:0] cluster 2n, [31:16]
+                    cluster 2n + 1
+CLIMB_GP0..3        filtered power gradient, same layout as CLIMB_GT
+==================  ==========================================================
 
 Counters are 16 bits, saturate at 0xFFFF and are cleared only by reset. The
 limiter's words (TOTAL_PWR to I_FILT) read 0 until the first µs tick after
 reset, except CEILING, which reads 0x00FF00FF (both ceilings inactive at
 255).
+
+.. rubric:: LOG_CLEAR (0x0F0, WO)
+
+Each bit written as 1 clears one group of the log. The log sees a one-cycle
+clear pulse in the cycle after the write completes. Reads return 0.
+
+=======  ==========  ====================================================
+Bits     Field       Clears
+=======  ==========  ====================================================
+0        RESIDENCY   Cluster and rail residency counters
+1        ENERGY      Energy accumulators
+2        EVENTS      Event FIFO
+=======  ==========  ====================================================
 
 5.3 Enable
 ----------
@@ -585,15 +630,16 @@ CLIMB_CFG0          7:4      STEP_MIN                  1         Smallest step
 CLIMB_CFG0          11:8     STEP_MAX                  8         Largest step
 CLIMB_CFG0          14:12    FILT_K                    2         Gradient filter shift
 CLIMB_CFG0          19:16    RAIL_SHIFT                0         Rail term shift
-CLIMB_CFG0          31:24    KAPPA                     20        Elasticity bound, 1/64 units
+CLIMB_CFG0          31:24    KAPPA                     4         Elasticity bound, 1/64 units
 CLIMB_CFG1          15:0     SEED                      ACE1      LFSR seed
-CLIMB_CFG1          25:16    SETTLE_US                 2         Settle interval, µs
+CLIMB_CFG1          25:16    SETTLE_US                 5         Settle interval, µs
 CLIMB_CFG2          5:0      T_SHIFT                   0         Throughput scale shift
 CLIMB_CFG2          13:8     P_SHIFT                   0         Power scale shift
 CLIMB_CFG2          23:16    PHASE_THR                 10        Phase band widening, 1/256 units
 CLIMB_DEAD          15:0     DEAD_BAND                 0         Step dead band
 THERM_THRESH        9:0      THRESH                    3FF       Zone threshold, one per zone
 THERM_CFG           9:0      THERM_HYST                10        Threshold hysteresis
+THERM_CFG           15:12    STEP_CODES                4         Codes per ceiling step, 0 acts as 1
 THERM_CFG           25:16    TRIP                      3FF       Trip code
 THERM_CFG           31:28    TRIP_COUNT                4         Consecutive samples to trip
 THERM_TIME          15:0     STEP_US                   64        µs per thermal step
@@ -607,10 +653,19 @@ PROXY_SCALE_RANGE   15:0     SCALE_MIN                 0         Scale lower bou
 PROXY_SCALE_RANGE   31:16    SCALE_MAX                 FFFF      Scale upper bound
 PROXY_BASE          17:0     BASE_POWER                0         Base power of the rail estimate
 LOG_CFG             15:0     EVENT_MASK                FFFF      Event source enables
+PROXY_LEAK          11:0     LEAK_V_BASE               0         Voltage of leakage point 0
+PROXY_LEAK          15:12    LEAK_V_SHIFT              9         Log2 of the voltage spacing
+PROXY_LEAK          25:16    LEAK_T_BASE               0         Temperature of leakage point 0
+PROXY_LEAK          31:28    LEAK_T_SHIFT              7         Log2 of the temperature spacing
+PROXY_DYN           4:0      DYN_SHIFT                 10        Right shift of the activity sum
+PROXY_DYN           31:16    CAL_DEAD                  0         Calibration dead band
+CLIMB_CFG3          3:0      LAMBDA_SHIFT              8         Binary point of λ in the step rule
 ==================  =======  ========================  ========  ===================================
 
 Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
-count units of 16 clock cycles (40 ns at 400 MHz).
+count units of 16 clock cycles (40 ns at 400 MHz). LEAK_V_BASE is a 12-bit
+voltage sample code and LEAK_T_BASE a 10-bit temperature code. CAL_DEAD is in
+the common power unit.
 
 5.5 Tables
 ----------
@@ -635,14 +690,39 @@ ZONE_MAP0..15       3:0      ZONE        s/2       Zone of sensor s, 9 to 15 unu
 5.6 Log windows
 ---------------
 
-Offsets 0x800 to 0xFFC are served by the log. The residency counters are at
-0x800 to 0xBFC (256 words), the rail residency counters at 0xC00 to 0xCFC,
-the energy accumulators at 0xD00 to 0xD4C (low word first, the high word
-snapshotted when the low word is read), and the event FIFO head at 0xE00 (low
-word) and 0xE04 (high word, reading it pops the entry), with the entry count
-at 0xE08. Writes to the windows complete with ``pslverr``. While the log is
-planned, every access to 0x800 to 0xFFC completes with ``pslverr`` and read
-data 0.
+Offsets 0x800 to 0xFFC are served by the log. The words it answers are listed
+below, with c a cluster (0 to 7), r a rail (0 compute, 1 uncore) and i a V/F
+table entry (0 to 31).
+
+==============  ============================  =================================
+Offset          Name                          Content
+==============  ============================  =================================
+0x800 + 4n      RESIDENCY, n = 32c + i        µs cluster c spent at compute
+                                              entry i
+0xC00 + 4n      RAIL_RESIDENCY, n = 32r + i   µs rail r spent at entry i of
+                                              its table
+0xD00 + 8k      ENERGY_LOW k                  Bits 31:0 of accumulator k
+0xD04 + 8k      ENERGY_HIGH k                 Bits 47:32 of accumulator k
+0xE00           EVENT_LOW                     Head entry, low word
+0xE04           EVENT_HIGH                    Head entry, high word, pops it
+0xE08           EVENT_COUNT                   Entries in the FIFO
+==============  ============================  =================================
+
+The energy accumulators are numbered as follows: k = 0 is the measured
+compute rail, k = 1 the measured uncore rail and k = 2 + c the estimate of
+cluster c, so the energy words end at 0xD4C. Reading the low word of an
+accumulator loads a snapshot of its high word, and a read of the high word
+returns that snapshot.
+
+An event entry is 64 bits. The low word holds the source in bits 31:28, the
+event code in bits 27:20, the unit index in bits 19:16 and the data in bits
+15:0. The high word holds the µs timestamp. Source numbers and event codes
+are given in section 15.
+
+A read may insert up to 8 wait states (section 3.1). Every other offset of
+the windows, and every write to them, completes with ``pslverr`` and read
+data 0. While the log is planned, every access to 0x800 to 0xFFC completes
+with ``pslverr`` and read data 0.
 
 6 Commit
 ========

@@ -47,6 +47,29 @@ function automatic string access_name(input reg_access_e access);
   endcase
 endfunction
 
+// A word of a unit that is not built holds its tied value after reset
+function automatic read_kind_e unit_kind(input int unsigned unit);
+  return unit_present(unit) ? READ_VOLATILE : READ_QUIET;
+endfunction
+
+// The droop and thermal units raise interrupts from the plant at rest
+// (margins before the rails settle, stale sensors)
+function automatic read_kind_e irq_kind();
+  return (unit_present(UNITS_DROOP) || unit_present(UNITS_THERM)) ? READ_VOLATILE : READ_QUIET;
+endfunction
+
+// Bits those units set, left out where a test predicts the pin
+function automatic logic [31:0] unit_irq_bits();
+  logic [31:0] bits;
+  bits = '0;
+  if (unit_present(UNITS_DROOP)) bits[IRQ_BIT_DROOP] = 1'b1;
+  if (unit_present(UNITS_THERM)) begin
+    bits[IRQ_BIT_THERM_TRIP]  = 1'b1;
+    bits[IRQ_BIT_THERM_THROT] = 1'b1;
+  end
+  return bits;
+endfunction
+
 function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
   return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
 endfunction
@@ -107,40 +130,66 @@ class lyr_reg_model;
     add("ID", ADDR_ID, ACC_RO, ID_VALUE, '1);
     add("UNITS", ADDR_UNITS, ACC_RO, UNITS_VALUE, '1);
     add("CTRL", ADDR_CTRL, ACC_RW, 32'h0, 32'h3);
-    add("STATUS", ADDR_STATUS, ACC_RO, 32'h0000_0C00, 32'h7FFF, READ_QUIET);
+    add("STATUS", ADDR_STATUS, ACC_RO, 32'h0000_0C00, 32'h7FFF, unit_kind(UNITS_THERM));
     add("COMMIT", ADDR_COMMIT, ACC_W1S, 32'h0, 32'h1);
     add("FAULT_CLEAR", ADDR_FAULT_CLEAR, ACC_WO, 32'h0, 32'h1);
-    add("IRQ_STATUS", ADDR_IRQ_STATUS, ACC_W1C, 32'h0, IRQ_MASK, READ_QUIET);
+    add("IRQ_STATUS", ADDR_IRQ_STATUS, ACC_W1C, 32'h0, IRQ_MASK, irq_kind());
     add("IRQ_ENABLE", ADDR_IRQ_ENABLE, ACC_RW, 32'h0, IRQ_MASK);
     add("TIMESTAMP", ADDR_TIMESTAMP, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add("EPOCH_COUNT", ADDR_EPOCH_COUNT, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add("TABLE_ERR_INFO", ADDR_TABLE_ERR_INFO, ACC_RO, 32'h0, 32'h1F);
 
-    // Unit status words: values below hold while disabled with no rail samples
+    // Unit status words: values below hold while disabled with no rail
+    // samples. A word of a unit that is not built holds its tied value. With
+    // the proxy built the limiter's words follow its estimate of the stale
+    // compute rail.
     add_array("FCODE_ACK", ADDR_FCODE_ACK0, 2, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add_array("GRANT", ADDR_GRANT0, 2, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add("CLK_STATUS", ADDR_CLK_STATUS, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
     add("RAIL_STATUS", ADDR_RAIL_STATUS, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add("RAIL_PWR", ADDR_RAIL_PWR, ACC_RO, 32'h0, '1, READ_QUIET);
-    add("TOTAL_PWR", ADDR_TOTAL_PWR, ACC_RO, 32'h0, 32'h3FFFF, READ_QUIET);
-    add_array("WINDOW", ADDR_WINDOW0, 3, ACC_RO, 32'h0, 32'h3FFFF, READ_QUIET);
-    add("HEADROOM", ADDR_HEADROOM, ACC_RO, 32'h0003_FFFF, '1, READ_QUIET);
-    add("LAMBDA", ADDR_LAMBDA, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
-    add("CEILING", ADDR_CEILING, ACC_RO, 32'h00FF_00FF, 32'h01FF_01FF, READ_QUIET);
+    add("TOTAL_PWR", ADDR_TOTAL_PWR, ACC_RO, 32'h0, 32'h3FFFF, unit_kind(UNITS_PROXY));
+    add_array("WINDOW", ADDR_WINDOW0, 3, ACC_RO, 32'h0, 32'h3FFFF, unit_kind(UNITS_PROXY));
+    add("HEADROOM", ADDR_HEADROOM, ACC_RO, 32'h0003_FFFF, '1, unit_kind(UNITS_PROXY));
+    add("LAMBDA", ADDR_LAMBDA, ACC_RO, 32'h0, 32'hFFFF, unit_kind(UNITS_PROXY));
+    add("CEILING", ADDR_CEILING, ACC_RO, 32'h00FF_00FF, 32'h01FF_01FF, unit_kind(UNITS_PROXY));
     add("I_FILT", ADDR_I_FILT, ACC_RO, 32'h0, 32'hFFF, READ_QUIET);
     add("RAIL_VMED", ADDR_RAIL_VMED, ACC_RO, 32'h0, 32'h0FFF_0FFF, READ_QUIET);
     add("RAIL_IMED", ADDR_RAIL_IMED, ACC_RO, 32'h0, 32'h0FFF_0FFF, READ_QUIET);
-    add("PROXY_RAIL", ADDR_PROXY_RAIL, ACC_RO, 32'h0, 32'h3FFFF, READ_QUIET);
-    add("PROXY_SCALE", ADDR_PROXY_SCALE, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
-    add_array("CLIMB_BASE", ADDR_CLIMB_BASE0, 2, ACC_RO, 32'h0, '1, READ_QUIET);
-    add_array("ZONE_TEMP", ADDR_ZONE_TEMP0, 9, ACC_RO, 32'h0, 32'h0001_03FF, READ_QUIET);
-    add_array("DROOP_COUNT", ADDR_DROOP_COUNT0, 4, ACC_RO, 32'h0, '1, READ_QUIET);
+    add("PROXY_RAIL", ADDR_PROXY_RAIL, ACC_RO, 32'h0, 32'h3FFFF, unit_kind(UNITS_PROXY));
+    add("PROXY_SCALE", ADDR_PROXY_SCALE, ACC_RO, 32'h0, 32'hFFFF, unit_kind(UNITS_PROXY));
+    add_array("CLIMB_BASE", ADDR_CLIMB_BASE0, 2, ACC_RO, 32'h0, '1, unit_kind(UNITS_CLIMB));
+    add_array("ZONE_TEMP", ADDR_ZONE_TEMP0, 9, ACC_RO, 32'h0, 32'h0001_03FF,
+              unit_kind(UNITS_THERM));
+    add_array("DROOP_COUNT", ADDR_DROOP_COUNT0, 4, ACC_RO, 32'h0, '1, unit_kind(UNITS_DROOP));
     add("REG_RETRY", ADDR_REG_RETRY, ACC_RO, 32'h0, '1, READ_QUIET);
     add("REG_UNEXP", ADDR_REG_UNEXP, ACC_RO, 32'h0, '1, READ_QUIET);
     add("CLK_UNEXP", ADDR_CLK_UNEXP, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
-    add("OVERRUN", ADDR_OVERRUN, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
-    add("PAIR_DISCARD", ADDR_PAIR_DISCARD, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
-    add("LOG_DROP", ADDR_LOG_DROP, ACC_RO, 32'h0, 32'hFFFF, READ_QUIET);
+    add("OVERRUN", ADDR_OVERRUN, ACC_RO, 32'h0, 32'hFFFF, unit_kind(UNITS_PROXY));
+    add("PAIR_DISCARD", ADDR_PAIR_DISCARD, ACC_RO, 32'h0, 32'hFFFF, unit_kind(UNITS_CLIMB));
+    add("LOG_DROP", ADDR_LOG_DROP, ACC_RO, 32'h0, 32'hFFFF, unit_kind(UNITS_LOG));
+
+    // Words of the droop, thermal, climber and proxy units
+    add("DROOP_STATUS", ADDR_DROOP_STATUS, ACC_RO, 32'h0, DROOP_STATUS_MASK,
+        unit_kind(UNITS_DROOP));
+    add("THROTTLE", ADDR_THROTTLE, ACC_RO, 32'h0, THROTTLE_MASK, unit_kind(UNITS_DROOP));
+    add("THERM_STATUS", ADDR_THERM_STATUS, ACC_RO, 32'h0, THERM_STATUS_MASK,
+        unit_kind(UNITS_THERM));
+    add_array("THERM_CEIL", ADDR_THERM_CEIL0, THERM_CEIL_WORDS, ACC_RO, THERM_CEIL_RESET, '1,
+              unit_kind(UNITS_THERM));
+    add("CLIMB_STATUS", ADDR_CLIMB_STATUS, ACC_RO, 32'h0, CLIMB_STATUS_MASK,
+        unit_kind(UNITS_CLIMB));
+    add("CLIMB_PAIRS", ADDR_CLIMB_PAIRS, ACC_RO, 32'h0, CLIMB_PAIRS_MASK, unit_kind(UNITS_CLIMB));
+    add("CLIMB_STEP", ADDR_CLIMB_STEP, ACC_RO, 32'h0, '1, unit_kind(UNITS_CLIMB));
+    add("PROXY_STATUS", ADDR_PROXY_STATUS, ACC_RO, 32'h0, PROXY_STATUS_MASK,
+        unit_kind(UNITS_PROXY));
+    add("LOG_CLEAR", ADDR_LOG_CLEAR, ACC_WO, 32'h0, LOG_CLEAR_MASK);
+    add_array("PROXY_CLUSTER", ADDR_PROXY_CLUSTER0, PROXY_CLUSTER_WORDS, ACC_RO, 32'h0,
+              PROXY_CLUSTER_MASK, unit_kind(UNITS_PROXY));
+    add_array("CLIMB_GT", ADDR_CLIMB_GT0, CLIMB_GRADIENT_WORDS, ACC_RO, 32'h0, '1,
+              unit_kind(UNITS_CLIMB));
+    add_array("CLIMB_GP", ADDR_CLIMB_GP0, CLIMB_GRADIENT_WORDS, ACC_RO, 32'h0, '1,
+              unit_kind(UNITS_CLIMB));
 
     // Shadowed registers
     add_sh("MODE", ADDR_MODE, 32'h0000_0030, 32'h0000_0033);
@@ -171,15 +220,15 @@ class lyr_reg_model;
     add_sh("QUIET", ADDR_QUIET, 32'h0004_1200, 32'h0007_FFFF);
     add_sh("DROOP_CFG", ADDR_DROOP_CFG, 32'h0064_0410, 32'h0077_3F3F);
     add_sh("DROOP_TIME", ADDR_DROOP_TIME, 32'h0020_0040, 32'hFFFF_FFFF);
-    add_sh("CLIMB_CFG0", ADDR_CLIMB_CFG0, 32'h2000_2814, 32'hFF0F_7FFF);
-    add_sh("CLIMB_CFG1", ADDR_CLIMB_CFG1, 32'h0002_ACE1, 32'h03FF_FFFF);
+    add_sh("CLIMB_CFG0", ADDR_CLIMB_CFG0, 32'h0400_2814, 32'hFF0F_7FFF);
+    add_sh("CLIMB_CFG1", ADDR_CLIMB_CFG1, 32'h0005_ACE1, 32'h03FF_FFFF);
     add_sh("CLIMB_CFG2", ADDR_CLIMB_CFG2, 32'h0010_0000, 32'h00FF_3F3F);
     add_sh("CLIMB_DEAD", ADDR_CLIMB_DEAD, 32'h0000_0000, 32'h0000_FFFF);
     for (int zone = 0; zone < 9; zone++) begin
       add_sh($sformatf("THERM_THRESH%0d", zone), word(ADDR_THERM_THRESH0, zone), 32'h0000_03FF,
              32'h0000_03FF);
     end
-    add_sh("THERM_CFG", ADDR_THERM_CFG, 32'h43FF_0010, 32'hF3FF_03FF);
+    add_sh("THERM_CFG", ADDR_THERM_CFG, THERM_CFG_RESET, THERM_CFG_MASK);
     add_sh("THERM_TIME", ADDR_THERM_TIME, 32'h0010_0064, 32'h00FF_FFFF);
     add_sh("THERM_FLOOR", ADDR_THERM_FLOOR, 32'h0000_0010, 32'h0000_00FF);
     add_sh("PROXY_VMAP", ADDR_PROXY_VMAP, 32'h0000_0100, 32'h0FFF_FFFF);
@@ -187,6 +236,9 @@ class lyr_reg_model;
     add_sh("PROXY_SCALE_RANGE", ADDR_PROXY_SCALE_RANGE, 32'hFFFF_0000, 32'hFFFF_FFFF);
     add_sh("PROXY_BASE", ADDR_PROXY_BASE, 32'h0000_0000, 32'h0003_FFFF);
     add_sh("LOG_CFG", ADDR_LOG_CFG, 32'h0000_FFFF, 32'h0000_FFFF);
+    add_sh("PROXY_LEAK", ADDR_PROXY_LEAK, PROXY_LEAK_RESET, PROXY_LEAK_MASK);
+    add_sh("PROXY_DYN", ADDR_PROXY_DYN, PROXY_DYN_RESET, PROXY_DYN_MASK);
+    add_sh("CLIMB_CFG3", ADDR_CLIMB_CFG3, CLIMB_CFG3_RESET, CLIMB_CFG3_MASK);
 
     // Tables
     add("SAFE", ADDR_SAFE, ACC_TBL, 32'h0020_2010, 32'h00FF_FFFF);
@@ -207,15 +259,22 @@ class lyr_reg_model;
     return addr & 32'hFFFC;
   endfunction
 
-  static function bit in_log_window(input int unsigned addr);
-    return word_of(addr) >= LOG_BASE && word_of(addr) <= LOG_LAST;
-  endfunction
-
   function bit is_mapped(input int unsigned addr);
     return index_of.exists(word_of(addr));
   endfunction
 
+  // Log-window words are looked up as one read-only entry whose reads the
+  // log answers or refuses (read below), so they are not in regs
   function bit lookup(input int unsigned addr, output reg_desc_t entry);
+    if (in_log_window(addr)) begin
+      entry.name   = $sformatf("LOG_WINDOW 0x%03h", word_of(addr));
+      entry.offset = word_of(addr);
+      entry.access = ACC_LOG;
+      entry.reset  = 32'h0;
+      entry.mask   = 32'h0;
+      entry.kind   = READ_VOLATILE;
+      return 1'b1;
+    end
     if (!index_of.exists(word_of(addr))) begin
       return 1'b0;
     end
@@ -407,6 +466,9 @@ class lyr_reg_model;
       return 1'b1;
     end
     kind = entry.kind;
+    if (entry.access == ACC_LOG) begin
+      return !(unit_present(UNITS_LOG) && log_word_valid(addr));
+    end
     case (entry.offset)
       ADDR_STATUS:         data = status_value();
       ADDR_COMMIT:         data = {31'h0, commit_pending};

@@ -29,6 +29,10 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_TIMESTAMP = 16'h020;
   localparam addr_t ADDR_EPOCH_COUNT = 16'h024;
   localparam addr_t ADDR_TABLE_ERR_INFO = 16'h028;
+  localparam addr_t ADDR_DROOP_STATUS = 16'h02C;
+  localparam addr_t ADDR_THROTTLE = 16'h030;
+  localparam addr_t ADDR_THERM_STATUS = 16'h034;
+  localparam addr_t ADDR_THERM_CEIL0 = 16'h038;
   localparam addr_t ADDR_FCODE_ACK0 = 16'h040;
   localparam addr_t ADDR_FCODE_ACK1 = 16'h044;
   localparam addr_t ADDR_GRANT0 = 16'h048;
@@ -47,6 +51,9 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_PROXY_RAIL = 16'h084;
   localparam addr_t ADDR_PROXY_SCALE = 16'h088;
   localparam addr_t ADDR_CLIMB_BASE0 = 16'h08C;
+  localparam addr_t ADDR_CLIMB_STATUS = 16'h094;
+  localparam addr_t ADDR_CLIMB_PAIRS = 16'h098;
+  localparam addr_t ADDR_CLIMB_STEP = 16'h09C;
   localparam addr_t ADDR_ZONE_TEMP0 = 16'h0A0;
   localparam addr_t ADDR_DROOP_COUNT0 = 16'h0C4;
   localparam addr_t ADDR_REG_RETRY = 16'h0D4;
@@ -55,6 +62,13 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_OVERRUN = 16'h0E0;
   localparam addr_t ADDR_PAIR_DISCARD = 16'h0E4;
   localparam addr_t ADDR_LOG_DROP = 16'h0E8;
+  localparam addr_t ADDR_PROXY_STATUS = 16'h0EC;
+  localparam addr_t ADDR_LOG_CLEAR = 16'h0F0;
+
+  // Unit readback words
+  localparam addr_t ADDR_PROXY_CLUSTER0 = 16'h700;
+  localparam addr_t ADDR_CLIMB_GT0 = 16'h720;
+  localparam addr_t ADDR_CLIMB_GP0 = 16'h730;
 
   // --------------------------------------------------------------------------
   // Shadowed registers (active copy at plus ACTIVE_OFFSET)
@@ -98,9 +112,12 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_PROXY_SCALE_RANGE = 16'h1B8;
   localparam addr_t ADDR_PROXY_BASE = 16'h1BC;
   localparam addr_t ADDR_LOG_CFG = 16'h1C0;
+  localparam addr_t ADDR_PROXY_LEAK = 16'h1C4;
+  localparam addr_t ADDR_PROXY_DYN = 16'h1C8;
+  localparam addr_t ADDR_CLIMB_CFG3 = 16'h1CC;
 
   localparam addr_t SH_FIRST = ADDR_MODE;
-  localparam addr_t SH_LAST = ADDR_LOG_CFG;
+  localparam addr_t SH_LAST = ADDR_CLIMB_CFG3;
 
   // --------------------------------------------------------------------------
   // Tables
@@ -127,11 +144,72 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_LOG_FIFO_HIGH = 16'hE04;
   localparam addr_t ADDR_LOG_FIFO_COUNT = 16'hE08;
 
+  localparam int unsigned LOG_POINTS = 32;
+  localparam int unsigned LOG_CLUSTERS = 8;
+  localparam int unsigned LOG_RAILS = 2;
+  localparam int unsigned LOG_ACCUMULATORS = 10;
+  localparam int unsigned LOG_RESIDENCY_WORDS = LOG_CLUSTERS * LOG_POINTS;
+  localparam int unsigned LOG_RAIL_RES_WORDS = LOG_RAILS * LOG_POINTS;
+  localparam int unsigned LOG_ENERGY_WORDS = 2 * LOG_ACCUMULATORS;
+
+  localparam int unsigned LOG_ENERGY_COMPUTE = 0;
+  localparam int unsigned LOG_ENERGY_UNCORE = 1;
+  localparam int unsigned LOG_ENERGY_CLUSTER0 = 2;
+
+  localparam int unsigned LOG_CLEAR_RESIDENCY = 0;
+  localparam int unsigned LOG_CLEAR_ENERGY = 1;
+  localparam int unsigned LOG_CLEAR_EVENTS = 2;
+
+  function automatic addr_t log_residency_addr(input int unsigned cluster,
+                                               input int unsigned point);
+    return ADDR_LOG_RESIDENCY + addr_t'(4 * (LOG_POINTS * cluster + point));
+  endfunction
+
+  function automatic addr_t log_rail_res_addr(input int unsigned rail, input int unsigned point);
+    return ADDR_LOG_RAIL_RES + addr_t'(4 * (LOG_POINTS * rail + point));
+  endfunction
+
+  // Low word; the high word follows at plus 4
+  function automatic addr_t log_energy_addr(input int unsigned accumulator);
+    return ADDR_LOG_ENERGY + addr_t'(8 * accumulator);
+  endfunction
+
+  function automatic bit in_log_window(input int unsigned addr);
+    return (addr & 32'hFFFC) >= LOG_BASE && (addr & 32'hFFFC) <= LOG_LAST;
+  endfunction
+
+  // Offsets the log answers; every other word of the windows is an error
+  function automatic bit log_word_valid(input int unsigned addr);
+    int unsigned offset;
+    offset = addr & 32'hFFFC;
+    if (offset >= ADDR_LOG_RESIDENCY && offset < ADDR_LOG_RESIDENCY + 4 * LOG_RESIDENCY_WORDS) begin
+      return 1'b1;
+    end
+    if (offset >= ADDR_LOG_RAIL_RES && offset < ADDR_LOG_RAIL_RES + 4 * LOG_RAIL_RES_WORDS) begin
+      return 1'b1;
+    end
+    if (offset >= ADDR_LOG_ENERGY && offset < ADDR_LOG_ENERGY + 4 * LOG_ENERGY_WORDS) begin
+      return 1'b1;
+    end
+    return offset inside {ADDR_LOG_FIFO_LOW, ADDR_LOG_FIFO_HIGH, ADDR_LOG_FIFO_COUNT};
+  endfunction
+
   // --------------------------------------------------------------------------
   // Fields
   // --------------------------------------------------------------------------
   localparam logic [31:0] ID_VALUE = 32'h4C59_0100;
-  localparam logic [31:0] UNITS_VALUE = 32'h0000_0317;
+  localparam logic [31:0] UNITS_VALUE = 32'h0000_07FF;
+
+  // UNITS bits
+  localparam int unsigned UNITS_PROXY = 3;
+  localparam int unsigned UNITS_CLIMB = 5;
+  localparam int unsigned UNITS_THERM = 6;
+  localparam int unsigned UNITS_DROOP = 7;
+  localparam int unsigned UNITS_LOG = 10;
+
+  function automatic bit unit_present(input int unsigned unit);
+    return UNITS_VALUE[unit];
+  endfunction
 
   localparam int unsigned CTRL_EN = 0;
   localparam int unsigned CTRL_SAFE_REQ = 1;
@@ -179,6 +257,41 @@ package lyr_regmap_pkg;
   // TIMEBASE fields
   localparam int unsigned TIMEBASE_CPU_LSB = 0;
   localparam int unsigned TIMEBASE_EPOCH_LSB = 16;
+
+  // THERM_CFG, PROXY_LEAK, PROXY_DYN and CLIMB_CFG3
+  localparam logic [31:0] THERM_CFG_RESET = 32'h43FF_4010;
+  localparam logic [31:0] THERM_CFG_MASK = 32'hF3FF_F3FF;
+  localparam int unsigned THERM_CFG_STEP_CODES_LSB = 12;
+
+  localparam logic [31:0] PROXY_LEAK_RESET = 32'h7000_9000;
+  localparam logic [31:0] PROXY_LEAK_MASK = 32'hF3FF_FFFF;
+  localparam int unsigned PROXY_LEAK_V_BASE_LSB = 0;
+  localparam int unsigned PROXY_LEAK_V_SHIFT_LSB = 12;
+  localparam int unsigned PROXY_LEAK_T_BASE_LSB = 16;
+  localparam int unsigned PROXY_LEAK_T_SHIFT_LSB = 28;
+
+  localparam logic [31:0] PROXY_DYN_RESET = 32'h0000_0010;
+  localparam logic [31:0] PROXY_DYN_MASK = 32'hFFFF_001F;
+  localparam int unsigned PROXY_DYN_SHIFT_LSB = 0;
+  localparam int unsigned PROXY_DYN_CAL_DEAD_LSB = 16;
+
+  localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0008;
+  localparam logic [31:0] CLIMB_CFG3_MASK = 32'h0000_000F;
+
+  // Read-only words of the droop, thermal, climber and proxy units
+  localparam logic [31:0] DROOP_STATUS_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] THROTTLE_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] THERM_STATUS_MASK = 32'hFFFF_01FF;
+  localparam logic [31:0] THERM_CEIL_RESET = 32'hFFFF_FFFF;
+  localparam logic [31:0] CLIMB_STATUS_MASK = 32'h01FF_FFFF;
+  localparam logic [31:0] CLIMB_PAIRS_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] PROXY_STATUS_MASK = 32'h0000_0007;
+  localparam logic [31:0] PROXY_CLUSTER_MASK = 32'h0003_FFFF;
+  localparam logic [31:0] LOG_CLEAR_MASK = 32'h0000_0007;
+
+  localparam int unsigned THERM_CEIL_WORDS = 2;
+  localparam int unsigned PROXY_CLUSTER_WORDS = 8;
+  localparam int unsigned CLIMB_GRADIENT_WORDS = 4;
 
   // SAFE fields
   localparam int unsigned SAFE_FCODE_LSB = 0;

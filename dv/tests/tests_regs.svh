@@ -114,11 +114,25 @@ task automatic check_all_registers();
 endtask
 
 // irq is registered, so it is compared two cycles after the last transfer
+// The droop and thermal units set interrupt bits that the register model
+// does not predict, so with them built the pin is held against the status
+// read back just before and just after it is sampled
 task automatic check_irq_pin();
-  logic expected;
+  logic        expected;
+  logic        expected_after;
+  logic [31:0] status;
   expected = reg_model.irq_expected(reg_model.value[ADDR_IRQ_ENABLE]) [0];
+  expected_after = expected;
+  if (irq_kind() == READ_VOLATILE) begin
+    apb_read_ok(ADDR_IRQ_STATUS, status);
+    expected = |(status & reg_model.value[ADDR_IRQ_ENABLE]);
+  end
   wait_cycles(2);
-  if (quiet_valid && irq !== expected) begin
+  if (irq_kind() == READ_VOLATILE && irq !== expected) begin
+    apb_read_ok(ADDR_IRQ_STATUS, status);
+    expected_after = |(status & reg_model.value[ADDR_IRQ_ENABLE]);
+  end
+  if (quiet_valid && irq !== expected && irq !== expected_after) begin
     error($sformatf(
           "irq %b, expected %b (IRQ_STATUS 0x%04h, IRQ_ENABLE 0x%04h)",
           irq,
@@ -251,7 +265,10 @@ task automatic test_reg_reset_values();
   if (irq !== 1'b0 || emergency_shutdown !== 1'b0) begin
     error($sformatf("irq %b, emergency_shutdown %b after reset", irq, emergency_shutdown));
   end
-  if (freq_req !== '0 || reg_cmd_valid !== '0 || stretch_req !== '0 || throttle_level !== '0) begin
+  // The droop unit answers the plant's margins, which are low before the
+  // rails settle, so stretch and throttle are left out once it is built
+  if (freq_req !== '0 || reg_cmd_valid !== '0 ||
+      (!unit_present(UNITS_DROOP) && (stretch_req !== '0 || throttle_level !== '0))) begin
     error("a cluster or rail output is not idle after reset");
   end
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -983,14 +1000,14 @@ task automatic test_irq_set_clear();
 
   // Enable bits without status
   write_enable_and_check_irq(
-      IRQ_MASK & ~((32'h1 << IRQ_BIT_TABLE_ERR) |
+      IRQ_MASK & ~unit_irq_bits() & ~((32'h1 << IRQ_BIT_TABLE_ERR) |
                                           (32'h1 << IRQ_BIT_COMMIT_DONE) |
                                           (32'h1 << IRQ_BIT_OC_COMPUTE) |
                                           (32'h1 << IRQ_BIT_OC_UNCORE) |
                                           (32'h1 << IRQ_BIT_UNEXP_ACK)));
 
   // Clears with every bit enabled
-  write_enable_and_check_irq(IRQ_MASK);
+  write_enable_and_check_irq(IRQ_MASK & ~unit_irq_bits());
   foreach (sources[i]) begin
     clear_and_check_irq(sources[i]);
     check_read(ADDR_IRQ_STATUS);
