@@ -21,6 +21,7 @@ dv/plant/lyr_plant.sv
 dv/tb/lyr_regmap_pkg.sv
 dv/model/lyr_model_pkg.sv
 dv/tb/lyr_apb_if.sv
+dv/tb/lyr_droop_checker.sv
 dv/tb/tb.sv
 dv/tb/sva/lyr_apb_master_sva.sv
 dv/tb/lyr_regmap_dpi.c

@@ -122,16 +122,30 @@ module lyr_plant
     phases_applied  = 0;
   endtask
 
-  always @(posedge clk) begin
-    if (us_tick) begin
-      foreach (phases[n]) begin
-        if (phases[n].at_us == us_now - phase_origin_us) begin
-          set_workload(phases[n].cluster, phases[n].kind, phases[n].ceff_nf,
-                       phases[n].ops_per_cycle, phases[n].mem_ceiling, phases[n].leak_w,
-                       phases[n].leak_kv, phases[n].leak_kt);
-          phases_applied = phases_applied + 1;
-        end
+  task automatic apply_phase(input int n);
+    set_workload(phases[n].cluster, phases[n].kind, phases[n].ceff_nf, phases[n].ops_per_cycle,
+                 phases[n].mem_ceiling, phases[n].leak_w, phases[n].leak_kv, phases[n].leak_kt);
+    phases_applied = phases_applied + 1;
+  endtask
+
+  // Phases at a given time, or every phase at once on demand. A test that
+  // places a change on a controller tick holds the timed ones and calls
+  // apply_phases_at() itself.
+  bit phases_held;
+
+  initial phases_held = 1'b0;
+
+  task automatic apply_phases_at(input int at_us);
+    foreach (phases[n]) begin
+      if (phases[n].at_us == at_us) begin
+        apply_phase(n);
       end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (us_tick && !phases_held) begin
+      apply_phases_at(us_now - phase_origin_us);
     end
   end
 

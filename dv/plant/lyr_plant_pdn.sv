@@ -23,11 +23,68 @@ module lyr_plant_pdn
   real zeta;
   real extra_droop_v;
 
+  // Random current bursts on the rail, off unless burst_rate is set
+  real burst_rate;
+  real burst_min_a;
+  real burst_max_a;
+  int  burst_min_cycles;
+  int  burst_max_cycles;
+
   initial begin
-    period_cycles = 30.0;
-    z0_ohm        = 0.0004;
-    zeta          = 0.3;
-    extra_droop_v = 0.0;
+    period_cycles    = 30.0;
+    z0_ohm           = 0.0004;
+    zeta             = 0.3;
+    extra_droop_v    = 0.0;
+    burst_rate       = 0.0;
+    burst_min_a      = 20.0;
+    burst_max_a      = 200.0;
+    burst_min_cycles = 4;
+    burst_max_cycles = 60;
+  end
+
+  // --------------------------------------------------------------------------
+  // Load steps
+  // --------------------------------------------------------------------------
+  // A step adds current on top of the clusters' own load for a number of
+  // cycles (0 holds it until the next step). It is seen by the network only,
+  // because it is far shorter than a rail sample.
+  real step_a;
+  int  step_left;
+  bit  step_held;
+  int  step_count;
+
+  initial begin
+    step_a     = 0.0;
+    step_left  = 0;
+    step_held  = 1'b0;
+    step_count = 0;
+  end
+
+  task automatic current_step(input real amps, input int cycles);
+    step_a    = amps;
+    step_left = cycles;
+    step_held = (cycles == 0);
+    step_count++;
+  endtask
+
+  task automatic current_release();
+    step_a    = 0.0;
+    step_left = 0;
+    step_held = 1'b0;
+  endtask
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * real'($urandom_range(100000)) / 100000.0;
+  endfunction
+
+  // Draws the next random burst once the last has ended
+  always @(posedge clk) begin
+    if (burst_rate > 0.0 && step_left == 0 && !step_held) begin
+      if (real'($urandom_range(1000000)) / 1000000.0 < burst_rate) begin
+        current_step(uniform(burst_min_a, burst_max_a),
+                     $urandom_range(burst_max_cycles, burst_min_cycles));
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -45,12 +102,15 @@ module lyr_plant_pdn
   real resistance;
   real step_s;
   real v_node;
+  real i_total;
+  real worst_droop_v;
   bit  started;
 
   initial begin
-    i_inductor = 0.0;
-    v_cap      = 0.0;
-    started    = 1'b0;
+    i_inductor    = 0.0;
+    v_cap         = 0.0;
+    worst_droop_v = 0.0;
+    started       = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -60,20 +120,31 @@ module lyr_plant_pdn
     resistance  = 2.0 * zeta * z0_ohm;
     step_s      = CLK_PERIOD_NS * 1.0e-9 / real'(SUBSTEPS);
 
+    i_total = i_load + step_a;
+    if (step_left > 0) begin
+      step_left--;
+      if (step_left == 0) begin
+        step_a = 0.0;
+      end
+    end
+
     if (!started) begin
-      i_inductor = i_load;
+      i_inductor = i_total;
       v_cap      = 0.0;
       started    = 1'b1;
     end
 
     // Semi-implicit Euler on the deviation from the regulator output
     for (int step = 0; step < SUBSTEPS; step++) begin
-      v_node     = v_cap + resistance * (i_inductor - i_load);
+      v_node     = v_cap + resistance * (i_inductor - i_total);
       i_inductor = i_inductor - v_node * step_s / inductance;
-      v_cap      = v_cap + (i_inductor - i_load) * step_s / capacitance;
+      v_cap      = v_cap + (i_inductor - i_total) * step_s / capacitance;
     end
-    v_node = v_cap + resistance * (i_inductor - i_load);
+    v_node = v_cap + resistance * (i_inductor - i_total);
 
+    if (extra_droop_v - v_node > worst_droop_v) begin
+      worst_droop_v = extra_droop_v - v_node;
+    end
     droop_v <= extra_droop_v - v_node;
     v_die   <= v_reg + v_node - extra_droop_v;
   end

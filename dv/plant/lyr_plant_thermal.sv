@@ -23,21 +23,28 @@ module lyr_plant_thermal
   real ambient_c;
   real rth_c_per_w  [  NUM_ZONES];
   real tau_us       [  NUM_ZONES];
+  real heat_w       [  NUM_ZONES];
+  real coupling;
   int  sensor_zone  [NUM_SENSORS];
   real sensor_offset[NUM_SENSORS];
   int  period_us;
+  int  noise_codes;
   bit  force_en     [NUM_SENSORS];
   int  force_code   [NUM_SENSORS];
   bit  muted        [NUM_SENSORS];
+  int  mute_left_us [NUM_SENSORS];
 
   // Two sensors per cluster zone, except cluster 7 which shares its second
   // slot with the uncore so that every zone is covered
   initial begin
-    ambient_c = 45.0;
-    period_us = 4;
+    ambient_c   = 45.0;
+    period_us   = 4;
+    noise_codes = 0;
+    coupling    = 0.0;
     for (int zone = 0; zone < NUM_ZONES; zone++) begin
       rth_c_per_w[zone] = (zone == ZONE_UNCORE) ? 2.0 : 1.2;
       tau_us[zone]      = 200.0;
+      heat_w[zone]      = 0.0;
       zone_temp_c[zone] = ambient_c;
     end
     for (int sensor = 0; sensor < NUM_SENSORS; sensor++) begin
@@ -46,20 +53,69 @@ module lyr_plant_thermal
       force_en[sensor]      = 1'b0;
       force_code[sensor]    = 0;
       muted[sensor]         = 1'b0;
+      mute_left_us[sensor]  = 0;
     end
     sensor_zone[NUM_SENSORS-1]   = ZONE_UNCORE;
     sensor_offset[NUM_SENSORS-1] = 0.0;
   end
 
   // --------------------------------------------------------------------------
-  // First-order zone network, stepped each microsecond
+  // Test controls
   // --------------------------------------------------------------------------
+  // A sensor silenced for a number of µs (0 keeps it silent until unmuted)
+  task automatic mute_sensor(input int sensor, input int us = 0);
+    muted[sensor]        = 1'b1;
+    mute_left_us[sensor] = us;
+  endtask
+
+  task automatic unmute_sensor(input int sensor);
+    muted[sensor]        = 1'b0;
+    mute_left_us[sensor] = 0;
+  endtask
+
+  task automatic force_sensor(input int sensor, input int code);
+    force_en[sensor]   = 1'b1;
+    force_code[sensor] = code;
+  endtask
+
+  task automatic release_sensor(input int sensor);
+    force_en[sensor] = 1'b0;
+  endtask
+
+  // Puts every zone at a temperature, as if it had settled there
+  task automatic settle_zones(input real temp_c);
+    for (int zone = 0; zone < NUM_ZONES; zone++) begin
+      zone_temp_c[zone] = temp_c;
+    end
+  endtask
+
+  // Sensor code of a temperature
+  function automatic int code_of(input real temp_c);
+    real code_value;
+    code_value = (temp_c + CODE_OFFSET_C) * CODE_PER_DEGREE + 0.5;
+    if (code_value < 0.0) begin
+      code_value = 0.0;
+    end
+    if (code_value > CODE_MAX) begin
+      code_value = CODE_MAX;
+    end
+    return $rtoi(code_value);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Zone network, stepped each microsecond
+  // --------------------------------------------------------------------------
+  // Every cluster zone is first order to ambient through its own resistance,
+  // and is pulled toward the uncore zone by the coupling fraction.
   real target_c;
 
   always @(posedge clk) begin
     if (us_tick) begin
       for (int zone = 0; zone < NUM_ZONES; zone++) begin
-        target_c = ambient_c + rth_c_per_w[zone] * zone_power_w[zone];
+        target_c = ambient_c + rth_c_per_w[zone] * (zone_power_w[zone] + heat_w[zone]);
+        if (zone != ZONE_UNCORE) begin
+          target_c += coupling * (zone_temp_c[ZONE_UNCORE] - ambient_c);
+        end
         zone_temp_c[zone] <= zone_temp_c[zone] + (target_c - zone_temp_c[zone]) / tau_us[zone];
       end
     end
@@ -68,29 +124,43 @@ module lyr_plant_thermal
   // --------------------------------------------------------------------------
   // Sensors, staggered by one microsecond per pair
   // --------------------------------------------------------------------------
-  int  us_count;
-  real code_value;
+  int us_count;
+  int code_value;
+  int valid_count[NUM_SENSORS];
 
-  initial us_count = 0;
+  initial begin
+    us_count = 0;
+    for (int sensor = 0; sensor < NUM_SENSORS; sensor++) begin
+      valid_count[sensor] = 0;
+    end
+  end
 
   always @(posedge clk) begin
     therm_valid <= '0;
     if (us_tick) begin
       us_count = us_count + 1;
       for (int sensor = 0; sensor < NUM_SENSORS; sensor++) begin
+        if (mute_left_us[sensor] > 0) begin
+          mute_left_us[sensor]--;
+          if (mute_left_us[sensor] == 0) begin
+            muted[sensor] = 1'b0;
+          end
+        end
         if ((us_count + sensor / 2) % period_us == 0 && !muted[sensor]) begin
-          code_value = (zone_temp_c[sensor_zone[sensor]] + sensor_offset[sensor] + CODE_OFFSET_C) *
-                       CODE_PER_DEGREE + 0.5;
-          if (code_value < 0.0) begin
-            code_value = 0.0;
+          code_value = code_of(zone_temp_c[sensor_zone[sensor]] + sensor_offset[sensor]);
+          if (noise_codes > 0) begin
+            code_value += int'($urandom_range(2 * noise_codes)) - noise_codes;
           end
-          if (code_value > CODE_MAX) begin
-            code_value = CODE_MAX;
+          if (code_value < 0) begin
+            code_value = 0;
           end
-          therm_code[sensor] <= force_en[sensor] ? TEMP_W'(force_code[sensor]) : TEMP_W'($rtoi(
-              code_value
-          ));
+          if (code_value > int'(CODE_MAX)) begin
+            code_value = int'(CODE_MAX);
+          end
+          therm_code[sensor] <= force_en[sensor] ? TEMP_W'(force_code[sensor]) :
+                                                   TEMP_W'(code_value);
           therm_valid[sensor] <= 1'b1;
+          valid_count[sensor]++;
         end
       end
     end

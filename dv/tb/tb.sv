@@ -155,6 +155,23 @@ module tb;
   );
 
   // ==========================================================================
+  // Droop and overcurrent bound
+  // ==========================================================================
+  lyr_droop_checker u_droop_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tmargin       (tmargin),
+      .stretch_req   (stretch_req),
+      .throttle_level(throttle_level),
+      .oc_alert      (oc_alert),
+      .thresh        (u_dut.cfg_bus.droop_cfg.thresh),
+      .stretch_en    (u_dut.cfg_bus.droop_cfg.resp.stretch),
+      .throttle_en   (u_dut.cfg_bus.droop_cfg.resp.throttle),
+      .droop_level   (u_dut.cfg_bus.droop_cfg.level),
+      .oc_level      (u_dut.cfg_bus.droop_cfg.oc_level)
+  );
+
+  // ==========================================================================
   // Test status
   // ==========================================================================
   bit     apb_busy;
@@ -201,6 +218,7 @@ module tb;
       $display("ERROR: %0t plant checkers counted %0d errors", $time, plant_error_count());
       error_count += plant_error_count();
     end
+    error_count += u_droop_check.finish();
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
