@@ -292,7 +292,9 @@ class seq_model;
 
   // Controller, for testbenches that see the sequencer state
   ctrl_phase_e     phase;
+  ctrl_phase_e     left_phase;
   longint          phase_cycle;
+  bit              start_commanded;
   longint          reached_cycle;
   bit              reached;
   bit              retry_safe;
@@ -341,7 +343,9 @@ class seq_model;
       fault_settle[c]    = 0;
     end
     phase            = CTRL_OFF;
+    left_phase       = CTRL_OFF;
     phase_cycle      = 0;
+    start_commanded  = 0;
     reached          = 0;
     reached_cycle    = 0;
     retry_safe       = 0;
@@ -479,6 +483,7 @@ class seq_model;
 
   function void on_reg_cmd(int r, int code, longint cycle);
     drain_tick(r, cycle);
+    note_command(cycle);
     if (phase_known && (phase == CTRL_QUIET || phase == CTRL_OFF)) begin
       fail($sformatf("rail %0d issued code %0d while the controller is %s", r, code, phase.name()));
     end
@@ -583,6 +588,7 @@ class seq_model;
   function void on_freq_req(int c, int code, longint cycle);
     int eff;
     eff = effective_code(c, code);
+    note_command(cycle);
     if (code == 0) fail($sformatf("cluster %0d requested code 0", c));
     if (phase_known && (phase == CTRL_QUIET || phase == CTRL_OFF)) begin
       fail($sformatf(
@@ -755,10 +761,25 @@ class seq_model;
 
   // A safe point already held when a disable arrives counts from the disable
   function void enter(ctrl_phase_e next, longint cycle);
+    left_phase  = phase;
     phase       = next;
     phase_cycle = cycle;
     late_noted  = 0;
+    if (next == CTRL_START) start_commanded = 0;
     if (reached && reached_cycle < cycle) reached_cycle = cycle;
+  endfunction
+
+  // The sequencer takes a disable one cycle after the link shows it, so a
+  // command on the pins up to that cycle was decided before the disable,
+  // which then takes the safe-point path instead
+  function void note_command(longint cycle);
+    if (phase == CTRL_START) begin
+      start_commanded = 1;
+    end else if (phase == CTRL_OFF && left_phase == CTRL_START && cycle <= phase_cycle + 1) begin
+      phase           = CTRL_STOP;
+      left_phase      = CTRL_START;
+      start_commanded = 1;
+    end
   endfunction
 
   // Called once a cycle with the unit inputs and outputs as sampled at the
@@ -781,14 +802,16 @@ class seq_model;
     case (phase)
       CTRL_OFF: begin
         if (running_out) fail("RUNNING set while disabled");
-        if (quiet_out && !enable) fail("QUIET set while disabled");
+        if (quiet_out && !enable && cycle > phase_cycle + slack) fail("QUIET set while disabled");
         if (enable) enter(CTRL_QUIET, cycle);
       end
 
+      // Nothing has been commanded since the enable, so a disable returns
+      // to the disabled state at once
       CTRL_QUIET: begin
         if (running_out) fail("RUNNING set during the quiet period");
         if (!enable) begin
-          enter(CTRL_STOP, cycle);
+          enter(CTRL_OFF, cycle);
         end else if (!quiet_out && cycle > phase_cycle + slack) begin
           if (cycle < phase_cycle + cfg.quiet_cycles() + 1) begin
             fail($sformatf(
@@ -810,7 +833,7 @@ class seq_model;
       CTRL_START: begin
         if (quiet_out) fail("QUIET set after the quiet period");
         if (!enable) begin
-          enter(CTRL_STOP, cycle);
+          enter(start_commanded ? CTRL_STOP : CTRL_OFF, cycle);
         end else if (running_out) begin
           // A final fault is taken by the model at the end of its window, so
           // the design may reach the safe point up to that window earlier

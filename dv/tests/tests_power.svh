@@ -38,7 +38,7 @@ localparam int unsigned PWR_FALL_US        = 5;
 // ============================================================================
 // Reference model and monitor
 // ============================================================================
-power_model  pwr_model;
+proxy_power_model pwr_model;
 power_config pwr_cfg;
 seq_config   pwr_arb_cfg;
 arb_model    pwr_arb;
@@ -80,6 +80,12 @@ initial begin
   pwr_max_total        = 0;
   pwr_mismatches       = 0;
   pwr_commit_cycle     = -1;
+end
+
+// While the compute rail is stale the limiter takes the proxy's rail
+// estimate, so the model is handed each estimate of the proxy model
+always @(prx_round_done) begin
+  pwr_model.take_estimate(prx_model.out.rail_est);
 end
 
 // Mismatches are capped in the log so that a broken unit does not drown it
@@ -241,7 +247,7 @@ always @(posedge clk) begin
         end
       end
       pwr_model.highest_grant = pwr_highest_grant();
-      pwr_model.power_valid();
+      pwr_model.power_valid_proxy();
       if (pwr_monitor_on) begin
         for (int r = 0; r < NUM_RAILS; r++) begin
           pwr_compare($sformatf("rail %0d power", r), u_dut.telem_bus.rail_pwr[r],
@@ -1414,9 +1420,11 @@ task automatic test_cycles_per_us_floor();
   pwr_setup("dv/tests/cases/pwr_steady.scn");
   pwr_wait_us(50);
 
-  // Sensors keep their own 400-cycle period, so staleness is stretched
+  // Sensors keep their own 400-cycle period, so staleness is stretched,
+  // for the rails and for the thermal sensors (SENSOR_STALE_US 255)
   settings          = pwr_cfg.copy();
   settings.stale_us = 255;
+  apb_write_ok(ADDR_THERM_TIME, 32'h00FF_0040);
   pwr_compare_delay = PWR_SHORT_US_DELAY;
   pwr_check_us_rate(4, settings);
   pwr_check_us_rate(10, settings);
@@ -1561,9 +1569,11 @@ task automatic test_telem_snapshot_edge();
   pwr_place_samples(0, CYCLES_PER_US - 1);
   pwr_edge_run(150, 20, 2'b10, 2'b01, "uncore before the tick, compute in it");
 
-  // Drifting samples, with staleness stretched past the 400-cycle sample period
+  // Drifting samples, with staleness stretched past the 400-cycle sample
+  // period, for the rails and for the thermal sensors (SENSOR_STALE_US 255)
   settings          = pwr_cfg.copy();
   settings.stale_us = 255;
+  apb_write_ok(ADDR_THERM_TIME, 32'h00FF_0040);
   pwr_compare_delay = PWR_SHORT_US_DELAY;
   apb_write_ok(ADDR_TIMEBASE, (32'(PWR_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
                               (32'(PWR_DRIFT_CYCLES) << TIMEBASE_CPU_LSB));

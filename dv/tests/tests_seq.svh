@@ -32,6 +32,9 @@ logic [NUM_CLUSTERS-1:0] seq_req_seen;
 bit        seq_quiet_watch;
 longint    seq_quiet_until;
 
+// Controller phases checked by the model from the link signals
+bit        seq_phase_watch;
+
 // Clock knobs by cluster index, since generate blocks take constant indices
 int seq_lock_cycles [NUM_CLUSTERS];
 int seq_hop_cycles  [NUM_CLUSTERS];
@@ -68,6 +71,7 @@ initial begin
   seq_req_seen    = '0;
   seq_quiet_watch = 1'b0;
   seq_quiet_until = 0;
+  seq_phase_watch = 1'b0;
 end
 
 // ============================================================================
@@ -75,6 +79,7 @@ end
 // ============================================================================
 always @(posedge clk) begin
   if (seq_monitor_on && rst_n) begin
+    if (seq_phase_watch) seq_watch_phase();
     seq_ref.on_clock_cycle(cycle_count, freq_req, freq_ack);
     for (int r = 0; r < NUM_RAILS; r++) begin
       seq_ref.on_abandon_check(r, cycle_count);
@@ -826,23 +831,52 @@ function automatic bit droop_bus_bridge_any();
   return u_dut.droop_bus.bridge_req != '0;
 endfunction
 
-// Limiter cut while a raise is in flight
+// Every commit restarts the limiter's windows, so the power model is staged
+// with its present settings at each COMMIT write that finds none staged
+task automatic seq_follow_commits();
+  forever begin
+    @(posedge clk);
+    if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pwrite === 1'b1 &&
+        apb.pready === 1'b1 && apb.paddr == ADDR_COMMIT && apb.pstrb[0] === 1'b1 &&
+        apb.pwdata[COMMIT_PENDING] === 1'b1 && !pwr_model.commit_waiting) begin
+      pwr_model.stage(pwr_model.cfg);
+    end
+  end
+endtask
+
+// Limiter cut while a raise is in flight. The power model follows the whole
+// test and checks the limiter's windows and ceiling every microsecond once
+// the raise is committed.
 task automatic test_cap_lowered_during_raise();
   logic [31:0] total;
+  power_config lowered;
   set_max_cycles(8_000_000);
+  fork
+    seq_follow_commits();
+  join_none
   seq_prepare(SEQ_GUARD_C, 0);
   seq_fixed_all(100);
+  pwr_model.set_enabled(1'b1);
   seq_enable();
+  pwr_running = 1'b1;
   seq_wait_settled();
   wait_us(200);
   apb_read_ok(ADDR_TOTAL_PWR, total);
 
   seq_fixed_all(240);
+  pwr_arb              = seq_arb;
+  pwr_monitor_on       = 1'b1;
+  pwr_ceiling_check_on = 1'b1;
   while (!seq_ref.in_flight[RAIL_COMPUTE]) @(posedge clk);
+  lowered          = pwr_model.cfg.copy();
+  lowered.limit[0] = int'(total[17:0]);
   apb_write_ok(ADDR_LIMIT0, total[17:0]);
+  pwr_model.stage(lowered);
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   wait_us(2000);
   if (u_plant.u_invariants.total_violations() != 0) error("invariant violated under the cap cut");
+  if (!pwr_active_seen) error("limiter ceiling never activated under the cap cut");
+  pwr_finish_checks(1900);
 endtask
 
 // Top table entry at full load: the guard must cover the load line
@@ -1303,6 +1337,8 @@ task automatic run_seq_test(input string name, output bit found);
     "grant_at_table_top_below_128":       test_grant_at_table_top_below_128();
     "hop_odd_vco_then_raise":             test_hop_odd_vco_then_raise();
     "disable_during_start_up":            test_disable_during_start_up();
+    "disable_before_start_command":       test_disable_before_start_command();
+    "fault_clear_meets_clock_fault":      test_fault_clear_meets_clock_fault();
     default: begin
       if ($sscanf(name, "seq_random_%d", seed) == 1) test_seq_random(seed);
       else found = 1'b0;
@@ -1348,4 +1384,248 @@ task automatic test_disable_during_start_up();
   seq_enable();
   seq_wait_settled();
   seq_check_settled("enabled after an aborted start-up");
+endtask
+
+// ============================================================================
+// Disable before the first start-up command
+// ============================================================================
+localparam int SEQ_ABORT_DELAYS   = 16;
+localparam int SEQ_ABORT_WATCH    = 400;
+localparam int SEQ_ABORT_SILENCE  = 6000;
+localparam int SEQ_ACK_HOLDER     = 0;
+
+// Phase model fed from the link signals. The targets are the model's, for
+// the safe point outside the running phase.
+function automatic void seq_watch_phase();
+  arb_result_t expected;
+  expected = seq_expected(seq_ref.phase != CTRL_RUN || seq_ref.safe_now);
+  seq_ref.on_controller_cycle(cycle_count, u_dut.cfg_bus.enable === 1'b1,
+                              u_dut.cfg_bus.safe_req === 1'b1, expected.target,
+                              u_dut.dvfs_bus.quiet === 1'b1, u_dut.dvfs_bus.safe_active === 1'b1,
+                              u_dut.dvfs_bus.running === 1'b1,
+                              u_dut.dvfs_bus.partial_safe === 1'b1,
+                              u_dut.dvfs_bus.clk_fault != '0);
+endfunction
+
+// Nothing may be commanded for a while from now
+task automatic seq_expect_silence(input string where);
+  seq_quiet_watch = 1'b1;
+  seq_quiet_until = cycle_count + SEQ_ABORT_SILENCE;
+  wait_cycles(SEQ_ABORT_SILENCE);
+  seq_quiet_watch = 1'b0;
+  seq_expect_state(where, 1'b0, 1'b0, 1'b0, 1'b1);
+endtask
+
+// One enable whose quiet period is held open by an acknowledge, then closed
+// by releasing it. CTRL.EN is written to 0 so that the disable lands delay
+// cycles after the release. Cycles are those of current_cycle(), -1 if the
+// event was not seen.
+task automatic seq_abort_enable(input int delay, output longint disable_cycle,
+                                output longint quiet_end, output longint first_command);
+  logic [NUM_CLUSTERS-1:0] requests;
+  longint                  release_cycle;
+
+  seq_ctrl(1'b1, 1'b0);
+  wait_cycles(16);
+  @(negedge clk);
+  freq_ack_inject[SEQ_ACK_HOLDER] = 1'b1;
+  wait_cycles(seq_cfg.quiet_cycles() + 64);
+  if (u_dut.dvfs_bus.quiet !== 1'b1) error("held acknowledge did not keep the quiet period open");
+
+  disable_cycle = -1;
+  quiet_end     = -1;
+  first_command = -1;
+  requests      = freq_req;
+  @(negedge clk);
+  freq_ack_inject[SEQ_ACK_HOLDER] = 1'b0;
+  release_cycle = current_cycle();
+  fork
+    begin
+      repeat (delay + 1) @(posedge clk);
+      seq_ctrl(1'b0, 1'b0);
+    end
+    repeat (SEQ_ABORT_WATCH) begin
+      @(posedge clk);
+      if (quiet_end < 0 && u_dut.dvfs_bus.quiet === 1'b0) quiet_end = current_cycle();
+      if (disable_cycle < 0 && u_dut.cfg_bus.enable === 1'b0) disable_cycle = current_cycle();
+      if (first_command < 0 && (reg_cmd_valid != '0 || (freq_req & ~requests) != '0)) begin
+        first_command = current_cycle();
+      end
+      requests = freq_req;
+    end
+  join
+  note($sformatf("delay %0d: quiet over %0d, disable %0d, first command %0d cycles after release",
+                 delay, quiet_end - release_cycle, disable_cycle - release_cycle,
+                 (first_command < 0) ? -1 : first_command - release_cycle));
+endtask
+
+// CTRL.EN cleared in the quiet period, and between its end and the first
+// command of start-up, returns to the disabled state at once and commands
+// nothing. Each disable is moved one cycle later until it follows the first
+// command, which then takes the safe-point path.
+task automatic test_disable_before_start_command();
+  longint disable_cycle;
+  longint quiet_end;
+  longint first_command;
+  int     in_window;
+  int     after_command;
+  int     unexpected;
+  logic [31:0] status;
+
+  set_max_cycles(8_000_000);
+  seq_prepare();
+  seq_monitor_on  = 1'b1;
+  seq_phase_watch = 1'b1;
+
+  // Disable in the middle of the quiet period
+  seq_ctrl(1'b1, 1'b0);
+  wait_cycles(seq_cfg.quiet_cycles() / 2);
+  apb_read_ok(ADDR_STATUS, status);
+  if (!status[STATUS_QUIET]) error($sformatf("not in the quiet period, STATUS 0x%08h", status));
+  seq_ctrl(1'b0, 1'b0);
+  wait_cycles(2);
+  seq_expect_state("disabled in the quiet period", 1'b0, 1'b0, 1'b0, 1'b1);
+  seq_expect_silence("after the quiet-period disable");
+
+  // Disables that close in on the first command
+  in_window     = 0;
+  after_command = 0;
+  for (int delay = 0; delay < SEQ_ABORT_DELAYS && after_command == 0; delay++) begin
+    seq_abort_enable(delay, disable_cycle, quiet_end, first_command);
+    if (disable_cycle < 0 || quiet_end < 0) begin
+      error($sformatf("delay %0d: disable or end of the quiet period not seen", delay));
+    end else if (first_command >= 0 && first_command <= disable_cycle + 1) begin
+      after_command++;
+      seq_wait_settled();
+      seq_expect_state("disabled after the first command", 1'b0, 1'b0, 1'b0, 1'b1);
+      seq_check_settled("disabled after the first command", 1'b1);
+    end else begin
+      if (first_command >= 0) begin
+        error($sformatf("delay %0d: command %0d cycles after a disable that came before any",
+                        delay, first_command - disable_cycle));
+      end
+      if (quiet_end <= disable_cycle) in_window++;
+      seq_expect_state($sformatf("disabled with delay %0d", delay), 1'b0, 1'b0, 1'b0, 1'b1);
+      seq_expect_silence($sformatf("after the disable with delay %0d", delay));
+    end
+  end
+  note($sformatf("%0d disables between the quiet period and the first command", in_window));
+  if (in_window == 0) error("no disable landed between the quiet period and the first command");
+  if (after_command == 0) error("no disable followed the first command");
+
+  // Acknowledges during the quiet periods were ignored, not counted
+  seq_counter(ADDR_CLK_UNEXP, 0, unexpected);
+  if (unexpected != 0) error($sformatf("CLK_UNEXP is %0d after quiet-period acknowledges",
+                                       unexpected));
+
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("enabled after the aborted start-ups");
+endtask
+
+// ============================================================================
+// FAULT_CLEAR meeting a new clock fault
+// ============================================================================
+localparam int SEQ_MEET_CLUSTER = 3;
+localparam int SEQ_MEET_CODE    = 200;
+
+// Overcurrent makes every cluster hop down, and the cluster under test never
+// answers its hop, so its fault comes a fixed time after its request. Returns
+// the cycles whose edges raised the fault and completed the FAULT_CLEAR
+// write (offset cycles after the request's edge, no write if offset < 0).
+task automatic seq_meet_trial(input int offset, output longint request_edge,
+                              output longint fault_edge, output longint clear_edge);
+  int c;
+  c            = SEQ_MEET_CLUSTER;
+  fault_edge   = -1;
+  clear_edge   = -1;
+  request_edge = -1;
+  seq_no_ack[c] = 1'b1;
+  @(negedge clk);
+  oc_alert_inject[RAIL_COMPUTE] = 1'b1;
+  while (freq_req[c] !== 1'b1) @(posedge clk);
+  request_edge = current_cycle() - 1;
+
+  fork
+    if (offset >= 0) begin
+      while (current_cycle() < request_edge + offset - 2) @(posedge clk);
+      apb_write_ok(ADDR_FAULT_CLEAR, 32'h1 << FAULT_CLEAR_BIT);
+      clear_edge = current_cycle();
+      seq_ref.on_fault_clear(cycle_count);
+    end
+    while (fault_edge < 0) begin
+      @(posedge clk);
+      if (u_dut.dvfs_bus.clk_fault[c] === 1'b1) fault_edge = current_cycle() - 1;
+      if (u_dut.cfg_bus.fault_clear === 1'b1) begin
+        note($sformatf("clear pulse at the sequencer in the cycle from edge %0d of the request",
+                       current_cycle() - 1 - request_edge));
+      end
+    end
+  join
+
+  // Late answer, then the handshake goes idle
+  wait_cycles(200);
+  seq_no_ack[c] = 1'b0;
+  while (freq_req[c] !== 1'b0 || freq_ack[c] !== 1'b0) @(posedge clk);
+  wait_cycles(20);
+endtask
+
+// Ends a trial: overcurrent released, every cluster back at the start code
+task automatic seq_meet_restore();
+  bit faults [NUM_CLUSTERS];
+  @(negedge clk);
+  oc_alert_inject[RAIL_COMPUTE] = 1'b0;
+  @(posedge clk);
+  seq_clock_faults(faults);
+  if (faults[SEQ_MEET_CLUSTER]) seq_fault_clear();
+  seq_wait_settled();
+  seq_check_settled("after a fault-clear trial");
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+endtask
+
+// A FAULT_CLEAR write completing at the edge that raises a clock fault leaves
+// that fault set. Writes one and two cycles on either side check the
+// neighbours: an earlier clear finds no fault, a later one is remembered and
+// clears the fault once the late acknowledge has ended the handshake.
+task automatic test_fault_clear_meets_clock_fault();
+  longint request_edge;
+  longint fault_edge;
+  longint clear_edge;
+  longint latency;
+  int     met;
+  bit     faults [NUM_CLUSTERS];
+  bit     expected;
+
+  set_max_cycles(12_000_000);
+  seq_prepare();
+  seq_fixed_all(SEQ_MEET_CODE);
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("start");
+
+  // Fault latency from the request, with no clear
+  seq_meet_trial(-1, request_edge, fault_edge, clear_edge);
+  latency = fault_edge - request_edge;
+  note($sformatf("clock fault raised %0d cycles after the hop request", latency));
+  if (latency != longint'(seq_cfg.hop_tmo) + 1) begin
+    error($sformatf("hop timeout after %0d cycles, expected %0d", latency, seq_cfg.hop_tmo + 1));
+  end
+  seq_expect_irq(IRQ_BIT_CLK_FAULT, "CLK_FAULT");
+  seq_meet_restore();
+
+  met = 0;
+  for (int shift = -2; shift <= 2; shift++) begin
+    seq_meet_trial(int'(latency) + shift, request_edge, fault_edge, clear_edge);
+    seq_clock_faults(faults);
+    expected = (fault_edge >= clear_edge);
+    note($sformatf("clear at edge %0d from the fault: fault %0b after the handshake, expected %0b",
+                   clear_edge - fault_edge, faults[SEQ_MEET_CLUSTER], expected));
+    if (clear_edge == fault_edge) met++;
+    if (faults[SEQ_MEET_CLUSTER] != expected) begin
+      error($sformatf("FAULT_CLEAR %0d cycles from the fault's edge left the fault at %0b",
+                      clear_edge - fault_edge, faults[SEQ_MEET_CLUSTER]));
+    end
+    seq_meet_restore();
+  end
+  if (met == 0) error("no FAULT_CLEAR completed at the edge that raised the fault");
 endtask
