@@ -27,7 +27,7 @@ SDC          ?= syn/lyr_pmc.sdc
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_WAIVE ?= dv/mutants/waivers.tsv
-MUTANT_UNITS ?= ram_1rw timebase regs telem limit arb dvfs
+MUTANT_UNITS ?= ram_1rw timebase regs telem limit arb dvfs droop therm proxy log
 MUTANT_COUNT ?= 4
 MUTANT_SEED  ?= 20261220
 
@@ -63,6 +63,18 @@ mutant-draw:
 mutants:
 	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
 	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Climber optimum table, regenerated after a change to a climb scenario
+.PHONY: optimum
+optimum:
+	$(PYTHON) dv/tests/cases/climb_optimum.py
+
+# Proofs, one SymbiYosys task per row of the proof list
+FORMAL_LIST ?= formal/properties.list
+
+.PHONY: formal
+formal:
+	$(PYTHON) scripts/formal.py --table $(FORMAL_LIST) --build $(BUILD)/formal --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

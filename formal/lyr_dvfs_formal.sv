@@ -1,0 +1,337 @@
+// ============================================================================
+// lyr_dvfs_formal.sv : sequencer ordering and handshake proof harness
+// ============================================================================
+
+module lyr_dvfs_formal
+  import lyr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Peers
+    input logic [NUM_CLUSTERS-1:0] freq_ack,
+    input logic [   NUM_RAILS-1:0] reg_ack,
+
+    // Control and configuration
+    input logic                           enable,
+    input logic                           safe_req,
+    input logic                           fault_clear,
+    input cfg_dvfs_t                      dvfs_cfg,
+    input cfg_arb_t                       arb_cfg,
+    input vf_table_t [     NUM_RAILS-1:0] vf,
+    input cfg_safe_t                      safe,
+
+    // Other units
+    input fcode_t    [  NUM_CLUSTERS-1:0] grant,
+    input cut_t      [  NUM_CLUSTERS-1:0] cut,
+    input vcode_t    [     NUM_RAILS-1:0] rail_target,
+    input logic                           trip,
+    input logic      [  NUM_CLUSTERS-1:0] droop_active,
+    input logic                           us_tick,
+    input logic                           epoch_tick,
+    input logic                           pair_phase,
+    input timestamp_t                     timestamp
+);
+
+  // ==========================================================================
+  // Reset in the first cycle only
+  // ==========================================================================
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // The active configuration is held for the whole trace. Its starting value
+  // is free.
+  cfg_dvfs_t                 dvfs_cfg_q;
+  cfg_arb_t                  arb_cfg_q;
+  vf_table_t [NUM_RAILS-1:0] vf_q;
+  cfg_safe_t                 safe_q;
+
+  always_ff @(posedge clk) begin
+    dvfs_cfg_q <= dvfs_cfg;
+    arb_cfg_q  <= arb_cfg;
+    vf_q       <= vf;
+    safe_q     <= safe;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (dvfs_cfg == dvfs_cfg_q);
+      assume (arb_cfg == arb_cfg_q);
+      assume (vf == vf_q);
+      assume (safe == safe_q);
+    end
+  end
+
+  // A regulator answers no earlier than the cycle after its command
+  logic [NUM_RAILS-1:0] reg_cmd_valid;
+
+  always_comb begin
+    assume ((reg_ack & reg_cmd_valid) == '0);
+  end
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  lyr_cfg_if   cfg_bus ();
+  lyr_tick_if  tick_bus ();
+  lyr_grant_if grant_bus ();
+  lyr_therm_if therm_bus ();
+  lyr_droop_if droop_bus ();
+  lyr_dvfs_if  dvfs_bus ();
+  lyr_stat_if  stat_bus ();
+  lyr_event_if event_bus ();
+
+  fcode_t [NUM_CLUSTERS-1:0] freq_code;
+  logic   [NUM_CLUSTERS-1:0] freq_req;
+  vcode_t [   NUM_RAILS-1:0] reg_vcode;
+  slew_t  [   NUM_RAILS-1:0] reg_slew;
+
+  assign cfg_bus.enable         = enable;
+  assign cfg_bus.safe_req       = safe_req;
+  assign cfg_bus.fault_clear    = fault_clear;
+  assign cfg_bus.dvfs_cfg       = dvfs_cfg;
+  assign cfg_bus.arb_cfg        = arb_cfg;
+  assign cfg_bus.vf             = vf;
+  assign cfg_bus.safe           = safe;
+  assign tick_bus.us_tick       = us_tick;
+  assign tick_bus.epoch_tick    = epoch_tick;
+  assign tick_bus.pair_phase    = pair_phase;
+  assign tick_bus.timestamp     = timestamp;
+  assign grant_bus.grant        = grant;
+  assign grant_bus.cut          = cut;
+  assign grant_bus.rail_target  = rail_target;
+  assign therm_bus.trip         = trip;
+  assign droop_bus.droop_active = droop_active;
+
+  lyr_dvfs u_dvfs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .freq_code    (freq_code),
+      .freq_req     (freq_req),
+      .freq_ack     (freq_ack),
+      .reg_cmd_valid(reg_cmd_valid),
+      .reg_vcode    (reg_vcode),
+      .reg_slew     (reg_slew),
+      .reg_ack      (reg_ack),
+      .cfg          (cfg_bus.dvfs),
+      .tick         (tick_bus.unit),
+      .grant        (grant_bus.dvfs),
+      .therm        (therm_bus.dvfs),
+      .droop        (droop_bus.dvfs),
+      .dvfs         (dvfs_bus.dvfs),
+      .stat         (stat_bus.dvfs),
+      .events       (event_bus.dvfs)
+  );
+
+  // ==========================================================================
+  // Reference table lookup
+  // ==========================================================================
+  // Highest compute fcode whose guarded voltage code fits under a code
+  function automatic fcode_t fmax_at(input vcode_t code);
+    fcode_t result;
+    result = '0;
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      if (({1'b0, vf[RAIL_COMPUTE][j].vcode} + {1'b0, arb_cfg.ll_guard[RAIL_COMPUTE]}) <=
+          {1'b0, code}) begin
+        result = vf[RAIL_COMPUTE][j].fcode;
+      end
+    end
+    return result;
+  endfunction
+
+  vcode_t compute_floor;
+  fcode_t floor_fmax_q;
+
+  assign compute_floor = (dvfs_bus.rail_busy[RAIL_COMPUTE] &&
+                          (dvfs_bus.vcode_out[RAIL_COMPUTE] < dvfs_bus.vcode_ack[RAIL_COMPUTE])) ?
+                         dvfs_bus.vcode_out[RAIL_COMPUTE] : dvfs_bus.vcode_ack[RAIL_COMPUTE];
+
+  always_ff @(posedge clk) begin
+    floor_fmax_q <= fmax_at(compute_floor);
+  end
+
+  // ==========================================================================
+  // Pin history
+  // ==========================================================================
+  logic   [NUM_CLUSTERS-1:0] req_q;
+  logic   [NUM_CLUSTERS-1:0] ack_q;
+  fcode_t [NUM_CLUSTERS-1:0] code_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      ack_q <= '0;
+    end else begin
+      req_q <= freq_req;
+      ack_q <= freq_ack;
+    end
+    code_q <= freq_code;
+  end
+
+  // ==========================================================================
+  // Regulator commands in flight
+  // ==========================================================================
+  // Unanswered commands and cycles since the last command or answer, counted
+  // at the pins. The count restarts after the quiet period, whose answers the
+  // sequencer ignores.
+  localparam int unsigned SINCE_W = 22;
+
+  logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] unanswered_q;
+  logic   [NUM_RAILS-1:0][    SINCE_W-1:0] since_q;
+  vcode_t [NUM_RAILS-1:0]                  last_code_q;
+  logic   [  SINCE_W-1:0]                  drain_cycles;
+
+  assign drain_cycles = SINCE_W'(dvfs_cfg.reg_drain) << 4;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (!rst_n || dvfs_bus.quiet) begin
+        unanswered_q[r] <= '0;
+      end else if (reg_cmd_valid[r]) begin
+        unanswered_q[r] <= unanswered_q[r] + 1'b1;
+      end else if (reg_ack[r] && (unanswered_q[r] != '0)) begin
+        unanswered_q[r] <= unanswered_q[r] - 1'b1;
+      end else if (since_q[r] >= drain_cycles) begin
+        unanswered_q[r] <= '0;
+      end
+
+      if (!rst_n) begin
+        since_q[r]     <= '0;
+        last_code_q[r] <= '0;
+      end else begin
+        if (reg_cmd_valid[r] || reg_ack[r]) begin
+          since_q[r] <= '0;
+        end else if (since_q[r] != '1) begin
+          since_q[r] <= since_q[r] + 1'b1;
+        end
+        if (reg_cmd_valid[r]) begin
+          last_code_q[r] <= reg_vcode[r];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // The channels are identical, so a costly proof may be run on fewer
+`ifndef PROVED_CLUSTERS
+`define PROVED_CLUSTERS NUM_CLUSTERS
+`endif
+
+`ifdef CHECK_ONE_IN_FLIGHT
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    p_one_in_flight :
+    assert property (@(posedge clk)
+        !rst_n || !(reg_cmd_valid[r] && (reg_vcode[r] != last_code_q[r])) ||
+        (unanswered_q[r] == '0) || (since_q[r] >= drain_cycles));
+  end
+`endif
+
+`ifdef COVER_SECOND_CODE
+  // A second code must be reached well inside the depth of one_in_flight
+  logic [NUM_RAILS-1:0] commanded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commanded_q <= '0;
+    end else begin
+      commanded_q <= commanded_q | reg_cmd_valid;
+    end
+  end
+
+  // Inside the drain time, so that only the answer can allow the new code
+  c_second_code :
+  cover property (@(posedge clk)
+      rst_n && commanded_q[RAIL_COMPUTE] && reg_cmd_valid[RAIL_COMPUTE] &&
+      (reg_vcode[RAIL_COMPUTE] != last_code_q[RAIL_COMPUTE]) &&
+      (since_q[RAIL_COMPUTE] < drain_cycles));
+`endif
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+`ifdef CHECK_VOLTAGE_FIRST
+    if (c < `PROVED_CLUSTERS) begin : g_proved
+    p_voltage_first :
+    assert property (@(posedge clk)
+        !rst_n || !(freq_req[c] && !req_q[c] && (freq_code[c] > dvfs_bus.fcode_ack[c])) ||
+        (u_dvfs.req_eff[c] <= floor_fmax_q));
+
+    // Induction helpers: with a known VCO code, the acknowledged code and a
+    // request that keeps the VCO are the VCO code shifted by 0 to 3
+    h_ack_on_vco :
+    assert property (@(posedge clk)
+        !rst_n || !u_dvfs.g_clk[c].u_clk.vco_known_q ||
+        (u_dvfs.g_clk[c].u_clk.f_q == u_dvfs.g_clk[c].u_clk.vco_q) ||
+        (u_dvfs.g_clk[c].u_clk.f_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 1)) ||
+        (u_dvfs.g_clk[c].u_clk.f_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 2)) ||
+        (u_dvfs.g_clk[c].u_clk.f_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 3)));
+
+    h_request_on_vco :
+    assert property (@(posedge clk)
+        !rst_n || !u_dvfs.g_clk[c].u_clk.req_q || !u_dvfs.g_clk[c].u_clk.vco_known_q ||
+        u_dvfs.g_clk[c].u_clk.set_vco_q ||
+        (u_dvfs.g_clk[c].u_clk.code_q == u_dvfs.g_clk[c].u_clk.vco_q) ||
+        (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 1)) ||
+        (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 2)) ||
+        (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 3)));
+    end
+`endif
+
+`ifdef CHECK_CODE_STABLE
+    p_code_stable :
+    assert property (@(posedge clk)
+        !rst_n || !(freq_req[c] && req_q[c]) || (freq_code[c] == code_q[c]));
+`endif
+
+`ifdef CHECK_REQUEST_AFTER_ACK
+    p_request_after_ack :
+    assert property (@(posedge clk) !rst_n || !(freq_req[c] && !req_q[c]) || !ack_q[c]);
+`endif
+  end
+
+`ifdef CHECK_VOLTAGE_FIRST
+  // Induction helpers: both stages of the floor lookup hold the table value
+  // of the code and guard they carry
+  logic [VF_ENTRIES-1:0] stage1_fits;
+
+  always_comb begin
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      stage1_fits[j] = ({1'b0, vf[RAIL_COMPUTE][j].vcode} +
+                        {1'b0, u_dvfs.u_fmax_floor.guard_q}) <= {1'b0, u_dvfs.u_fmax_floor.code_q};
+    end
+  end
+
+  function automatic fcode_t fmax_guarded(input vcode_t code, input vcode_t guard);
+    fcode_t result;
+    result = '0;
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      if (({1'b0, vf[RAIL_COMPUTE][j].vcode} + {1'b0, guard}) <= {1'b0, code}) begin
+        result = vf[RAIL_COMPUTE][j].fcode;
+      end
+    end
+    return result;
+  endfunction
+
+  h_floor_stage1 :
+  assert property (@(posedge clk)
+      !rst_n || !u_dvfs.u_fmax_floor.stage1_valid_q ||
+      (u_dvfs.u_fmax_floor.fits_q == stage1_fits));
+
+  h_floor_stage2 :
+  assert property (@(posedge clk)
+      !rst_n || !u_dvfs.u_fmax_floor.stage2_valid_q ||
+      (u_dvfs.u_fmax_floor.fmax_q ==
+       fmax_guarded(u_dvfs.u_fmax_floor.code2_q, u_dvfs.u_fmax_floor.guard2_q)));
+`endif
+
+endmodule

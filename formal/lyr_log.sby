@@ -1,0 +1,38 @@
+# ============================================================================
+# lyr_log.sby : event collector and FIFO proof tasks
+# ============================================================================
+
+[tasks]
+count_range
+no_write_full
+no_pop_empty
+no_loss
+slot_order
+
+[options]
+mode prove
+slot_order: depth 3
+
+[engines]
+count_range: abc pdr
+no_write_full: abc pdr
+no_pop_empty: abc pdr
+no_loss: abc pdr
+slot_order: smtbmc yices
+
+[script]
+count_range:   read_slang -D CHECK_COUNT_RANGE -f lyr_log.f --top lyr_log_formal
+no_write_full: read_slang -D CHECK_NO_WRITE_FULL -f lyr_log.f --top lyr_log_formal
+no_pop_empty:  read_slang -D CHECK_NO_POP_EMPTY -f lyr_log.f --top lyr_log_formal
+no_loss:       read_slang -D CHECK_NO_LOSS -D FREE_WRITES -G DEPTH=4 -f lyr_log.f --top lyr_log_formal
+slot_order:    read_slang -D CHECK_SLOT_ORDER -f lyr_log.f --top lyr_log_formal
+prep -top lyr_log_formal
+
+[files]
+../rtl/lyr_pkg.sv
+../rtl/lyr_ram_1rw.sv
+../rtl/macro_models/fakeram7_128x64.sv
+../rtl/lyr_log_collect.sv
+../rtl/lyr_log_fifo.sv
+lyr_log_formal.sv
+lyr_log.f
