@@ -23,25 +23,576 @@ module lyr_climb
     lyr_event_if.climb events
 );
 
-  // Not built yet: no request below FMAX
-  assign climb.request         = {NUM_CLUSTERS{FCODE_NONE}};
-  assign climb.base            = '0;
-  assign climb.step            = '0;
-  assign climb.grad_t_filt     = '0;
-  assign climb.grad_p_filt     = '0;
-  assign climb.sign_pattern    = '0;
-  assign climb.discard_mask    = '0;
-  assign climb.skip_mask       = '0;
-  assign climb.pair_active     = 1'b0;
-  assign climb.pair_count      = '0;
-  assign stat.irq_climb        = '0;
-  assign stat.pair_discard_count = '0;
-  assign events.ev_climb       = '0;
+  // --------------------------------------------------------------------------
+  // Local sizes
+  // --------------------------------------------------------------------------
+  // verilog_format: off
+  localparam int unsigned CNT_W     = 9;
+  localparam int unsigned MUL_W     = 16;
+  localparam int unsigned PROD_W    = 32;
+  localparam int unsigned PSUM_W    = 32;
+  localparam int unsigned REF_W     = WORK_SUM_W + 1;
+  localparam int unsigned US_W      = 11;
+  localparam int unsigned LFSR_W    = 16;
+  localparam int unsigned CODE_W    = FCODE_W + 2;
+  localparam logic [CNT_W-1:0] CNT_IRQ  = CNT_W'(386);
+  localparam logic [CNT_W-1:0] CNT_LAST = CNT_W'(387);
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+  // verilog_format: on
 
-  logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, work_count, cfg.enable, cfg.commit, cfg.climb_cfg,
-                           cfg.arb_cfg, cfg.vf, tick.us_tick, limit.ceiling, limit.lambda,
-                           telem.oc_ceiling, therm.ceiling, grant.grant, dvfs.fcode_ack,
-                           proxy.cluster_pwr, proxy.rail_est};
+  typedef logic signed [CODE_W-1:0] code_calc_t;
+
+  // ==========================================================================
+  // Run state
+  // ==========================================================================
+  logic run_now;
+  logic run_q;
+  logic start;
+  logic stop;
+  logic en_run;
+
+  assign run_now = cfg.enable && dvfs.running && !dvfs.safe_active &&
+                   ((cfg.arb_cfg.mode == MODE_CLIMB) || (cfg.arb_cfg.mode == MODE_EFFIC));
+  assign start   = run_now && !run_q;
+  assign stop    = !run_now && run_q;
+  assign en_run  = start || stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else if (en_run) begin
+      run_q <= run_now;
+    end
+  end
+
+  // ==========================================================================
+  // Ticks and schedule
+  // ==========================================================================
+  logic             pair_tick;
+  logic             mid_tick;
+  logic             go;
+  logic             seq_busy;
+  logic [CNT_W-1:0] seq_count;
+  logic             last;
+  logic             irq_due;
+
+  assign pair_tick = tick.epoch_tick && !tick.pair_phase;
+  assign mid_tick  = tick.epoch_tick && tick.pair_phase;
+  assign go        = run_now && run_q && pair_tick && !seq_busy;
+  assign last      = seq_busy && (seq_count == CNT_LAST);
+  assign irq_due   = seq_busy && (seq_count == CNT_IRQ);
+
+  // ==========================================================================
+  // Pair and settle state
+  // ==========================================================================
+  logic                    pair_open_q;
+  logic                    commit_in_pair_q;
+  logic [NUM_CLUSTERS-1:0] skip_q;
+  logic [US_W-1:0]         us_count_q;
+  logic                    settled_q;
+  logic                    window_q;
+  logic                    half_q;
+  logic [9:0]              settle_us;
+  logic                    settle_hit;
+  logic                    no_settle;
+  logic [NUM_CLUSTERS-1:0] left_now;
+  logic [NUM_CLUSTERS-1:0] fault_now;
+  fcode_t [NUM_CLUSTERS-1:0] request_q;
+  logic                    en_pair_open;
+  logic                    en_commit_flag;
+  logic                    en_skip;
+  logic                    en_us_count;
+  logic                    en_settle;
+
+  assign settle_us  = (cfg.climb_cfg.settle_us == '0) ? 10'd1 : cfg.climb_cfg.settle_us;
+  assign settle_hit = tick.us_tick && !tick.epoch_tick && run_q && pair_open_q && !settled_q &&
+                      !seq_busy && ((us_count_q + US_W'(1)) >= US_W'(settle_us));
+  assign no_settle  = tick.epoch_tick && run_q && pair_open_q && !settled_q;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_left
+    assign fault_now[c] = dvfs.clk_fault[c];
+    assign left_now[c]  = dvfs.clk_busy[c] || dvfs.clk_fault[c] ||
+                          (dvfs.fcode_ack[c] != grant.grant[c]) ||
+                          (grant.grant[c] != request_q[c]);
+  end
+
+  // A pair is open from its start to the pair tick that ends it
+  assign en_pair_open = last || (pair_tick && run_q) || stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_open_q <= 1'b0;
+    end else if (en_pair_open) begin
+      pair_open_q <= last && run_now;
+    end
+  end
+
+  // A commit pulse in the pair tick cycle is taken as a commit at that tick,
+  // not inside the pair. The register file sends it one cycle later, and both
+  // timings must keep the ended pair.
+  logic commit_inside;
+
+  assign commit_inside  = cfg.commit && pair_open_q && !pair_tick;
+  assign en_commit_flag = commit_inside || last || start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_in_pair_q <= 1'b0;
+    end else if (en_commit_flag) begin
+      commit_in_pair_q <= commit_inside && !last && !start;
+    end
+  end
+
+  assign en_skip = settle_hit || no_settle || last || start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+    end else if (en_skip) begin
+      if (last || start) begin
+        skip_q <= '0;
+      end else if (no_settle) begin
+        skip_q <= '1;
+      end else begin
+        skip_q <= skip_q | left_now;
+      end
+    end
+  end
+
+  // Microsecond ticks since the epoch tick
+  assign en_us_count = tick.us_tick && run_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      us_count_q <= '0;
+    end else if (en_us_count) begin
+      if (tick.epoch_tick) begin
+        us_count_q <= '0;
+      end else if (us_count_q != '1) begin
+        us_count_q <= us_count_q + US_W'(1);
+      end
+    end
+  end
+
+  assign en_settle = settle_hit || (tick.epoch_tick && run_q) || stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+      window_q  <= 1'b0;
+      half_q    <= 1'b0;
+    end else if (en_settle) begin
+      settled_q <= settle_hit;
+      window_q  <= settle_hit;
+      if (settle_hit) begin
+        half_q <= tick.pair_phase;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Measurement
+  // ==========================================================================
+  work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum;
+  logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum;
+  logic      [1:0][PSUM_W-1:0]                   rail_sum;
+
+  lyr_climb_meas #(
+      .PSUM_W(PSUM_W)
+  ) u_meas (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run_now),
+      .us_tick       (tick.us_tick),
+      .window        (window_q),
+      .half          (half_q),
+      .open          (settle_hit),
+      .open_half     (tick.pair_phase),
+      .work_count    (work_count),
+      .rail_est_valid(proxy.rail_est_valid),
+      .rail_est      (proxy.rail_est),
+      .cluster_pwr   (proxy.cluster_pwr),
+      .work_sum      (work_sum),
+      .pwr_sum       (pwr_sum),
+      .rail_sum      (rail_sum)
+  );
+
+  // ==========================================================================
+  // Pair-end schedule and phase tests
+  // ==========================================================================
+  logic [NUM_CLUSTERS-1:0]            sign_q;
+  fcode_t [NUM_CLUSTERS-1:0]          code_up_q;
+  fcode_t [NUM_CLUSTERS-1:0]          code_down_q;
+  fcode_t [NUM_CLUSTERS-1:0]          base;
+  logic [NUM_CLUSTERS-1:0][REF_W-1:0] ref_sum;
+  fcode_t [NUM_CLUSTERS-1:0]          ref_base;
+  logic [NUM_CLUSTERS-1:0]            ref_valid;
+  logic                               grad_mul_en;
+  logic [MUL_W-1:0]                   grad_mul_x;
+  logic [MUL_W-1:0]                   grad_mul_y;
+  logic [PROD_W-1:0]                  product;
+  logic                               pair_valid;
+  logic                               pair_commit;
+  logic                               end_commit;
+  logic [NUM_CLUSTERS-1:0]            measured;
+  logic [NUM_CLUSTERS-1:0]            flag_halves;
+  logic [NUM_CLUSTERS-1:0]            flag_pairs;
+  logic [NUM_CLUSTERS-1:0]            flagged;
+  logic                               seq_first;
+  logic                               grad_on;
+  logic [4:0]                         grad_slot;
+  logic [CLUSTER_IDX_W-1:0]           grad_cluster;
+
+  lyr_climb_seq #(
+      .CNT_W (CNT_W),
+      .MUL_W (MUL_W),
+      .PROD_W(PROD_W),
+      .REF_W (REF_W)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .go            (go),
+      .abort         (stop),
+      .commit        (cfg.commit),
+      .pair_open     (pair_open_q),
+      .commit_in_pair(commit_in_pair_q),
+      .skip          (skip_q),
+      .work_sum      (work_sum),
+      .sign          (sign_q),
+      .code_up       (code_up_q),
+      .code_down     (code_down_q),
+      .base          (base),
+      .ref_sum       (ref_sum),
+      .ref_base      (ref_base),
+      .ref_valid     (ref_valid),
+      .phase_thr     (cfg.climb_cfg.phase_thr),
+      .grad_mul_en   (grad_mul_en),
+      .grad_mul_x    (grad_mul_x),
+      .grad_mul_y    (grad_mul_y),
+      .busy          (seq_busy),
+      .count         (seq_count),
+      .first         (seq_first),
+      .grad_on       (grad_on),
+      .grad_slot     (grad_slot),
+      .grad_cluster  (grad_cluster),
+      .product       (product),
+      .pair_valid    (pair_valid),
+      .pair_commit   (pair_commit),
+      .end_commit    (end_commit),
+      .measured      (measured),
+      .flag_halves   (flag_halves),
+      .flag_pairs    (flag_pairs)
+  );
+
+  assign flagged = flag_halves | flag_pairs;
+
+  // ==========================================================================
+  // Gradients, step rule and base codes
+  // ==========================================================================
+  grad_t [NUM_CLUSTERS-1:0]  grad_t_filt;
+  grad_t [NUM_CLUSTERS-1:0]  grad_p_filt;
+  step_t [NUM_CLUSTERS-1:0]  step;
+  fcode_t                    f_lo;
+  fcode_t [NUM_CLUSTERS-1:0] f_hi;
+
+  lyr_climb_grad #(
+      .MUL_W (MUL_W),
+      .PROD_W(PROD_W),
+      .PSUM_W(PSUM_W),
+      .REF_W (REF_W)
+  ) u_grad (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first        (seq_first),
+      .grad_on      (grad_on),
+      .grad_slot    (grad_slot),
+      .grad_cluster (grad_cluster),
+      .product      (product),
+      .start        (start),
+      .work_sum     (work_sum),
+      .pwr_sum      (pwr_sum),
+      .rail_sum     (rail_sum),
+      .sign         (sign_q),
+      .code_up      (code_up_q),
+      .code_down    (code_down_q),
+      .measured     (measured),
+      .flagged      (flagged),
+      .end_commit   (end_commit),
+      .cfg_delta       (cfg.climb_cfg.delta),
+      .cfg_step_min    (cfg.climb_cfg.step_min),
+      .cfg_step_max    (cfg.climb_cfg.step_max),
+      .cfg_filt_k      (cfg.climb_cfg.filt_k),
+      .cfg_rail_shift  (cfg.climb_cfg.rail_shift),
+      .cfg_kappa       (cfg.climb_cfg.kappa),
+      .cfg_t_shift     (cfg.climb_cfg.t_shift),
+      .cfg_p_shift     (cfg.climb_cfg.p_shift),
+      .cfg_dead_band   (cfg.climb_cfg.dead_band),
+      .cfg_lambda_shift(cfg.climb_cfg.lambda_shift),
+      .mode         (cfg.arb_cfg.mode),
+      .fmax         (cfg.arb_cfg.fmax),
+      .ll_guard     (cfg.arb_cfg.ll_guard[RAIL_COMPUTE]),
+      .vf           (cfg.vf[RAIL_COMPUTE]),
+      .limit_ceiling(limit.ceiling),
+      .ceil_active  (limit.ceil_active),
+      .headroom     (limit.headroom),
+      .i_headroom   (limit.i_headroom),
+      .therm_ceiling(therm.ceiling),
+      .oc_active    (telem.oc_active),
+      .oc_ceiling   (telem.oc_ceiling),
+      .lambda       (limit.lambda),
+      .grant        (grant.grant),
+      .mul_en       (grad_mul_en),
+      .mul_x        (grad_mul_x),
+      .mul_y        (grad_mul_y),
+      .base         (base),
+      .grad_t_filt  (grad_t_filt),
+      .grad_p_filt  (grad_p_filt),
+      .step         (step),
+      .ref_sum      (ref_sum),
+      .ref_base     (ref_base),
+      .ref_valid    (ref_valid),
+      .f_lo         (f_lo),
+      .f_hi         (f_hi)
+  );
+
+  // ==========================================================================
+  // Sign pattern
+  // ==========================================================================
+  logic [LFSR_W-1:0] lfsr_q;
+  logic [LFSR_W-1:0] lfsr_next;
+  logic              en_lfsr;
+
+  always_comb begin
+    lfsr_next = lfsr_q;
+    for (int i = 0; i < NUM_CLUSTERS; i++) begin
+      lfsr_next = (lfsr_next >> 1) ^ (lfsr_next[0] ? LFSR_TAPS : '0);
+    end
+  end
+
+  assign en_lfsr = start || last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_q <= '0;
+    end else if (en_lfsr) begin
+      if (start) begin
+        lfsr_q <= (cfg.climb_cfg.seed == '0) ? LFSR_W'(1) : cfg.climb_cfg.seed;
+      end else begin
+        lfsr_q <= lfsr_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pair codes and requests
+  // ==========================================================================
+  fcode_t [NUM_CLUSTERS-1:0] up_next;
+  fcode_t [NUM_CLUSTERS-1:0] down_next;
+  logic   [3:0]              delta;
+  logic                      en_codes;
+
+  assign delta = (cfg.climb_cfg.delta == '0) ? 4'd1 : cfg.climb_cfg.delta;
+
+  function automatic fcode_t clamp_code(input code_calc_t value, input fcode_t low,
+                                        input fcode_t high);
+    code_calc_t result;
+    result = value;
+    if (result > code_calc_t'({2'b00, high})) begin
+      result = code_calc_t'({2'b00, high});
+    end
+    if (result < code_calc_t'({2'b00, low})) begin
+      result = code_calc_t'({2'b00, low});
+    end
+    return result[FCODE_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      up_next[c]   = clamp_code(code_calc_t'({2'b00, base[c]}) + code_calc_t'({6'd0, delta}),
+                                f_lo, f_hi[c]);
+      down_next[c] = clamp_code(code_calc_t'({2'b00, base[c]}) - code_calc_t'({6'd0, delta}),
+                                f_lo, f_hi[c]);
+    end
+  end
+
+  assign en_codes = last || start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sign_q      <= '0;
+      code_up_q   <= '0;
+      code_down_q <= '0;
+    end else if (en_codes) begin
+      sign_q      <= start ? '0 : lfsr_next[NUM_CLUSTERS-1:0];
+      code_up_q   <= up_next;
+      code_down_q <= down_next;
+    end
+  end
+
+  // Idle requests follow the grant, so a mode entry moves nothing
+  logic   [NUM_CLUSTERS-1:0] en_request;
+  logic                      take_minus;
+
+  assign take_minus = mid_tick && run_q && run_now && pair_open_q;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_request
+    assign en_request[c] = (!run_now && (request_q[c] != grant.grant[c])) || start || last ||
+                           take_minus;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        request_q[c] <= FCODE_NONE;
+      end else if (en_request[c]) begin
+        if (!run_now || start) begin
+          request_q[c] <= grant.grant[c];
+        end else if (last) begin
+          request_q[c] <= lfsr_next[c] ? up_next[c] : down_next[c];
+        end else begin
+          request_q[c] <= sign_q[c] ? code_down_q[c] : code_up_q[c];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status and counters
+  // ==========================================================================
+  logic [NUM_CLUSTERS-1:0] discard_q;
+  logic                    pair_active_q;
+  count_t                  pairs_q;
+  count_t                  discards_q;
+  logic                    pair_discarded;
+  logic                    en_status;
+  logic                    en_pairs;
+  logic                    en_discards;
+
+  assign pair_discarded = pair_valid && (pair_commit || (flagged != '0));
+  assign en_status      = last || start || stop;
+  assign en_pairs       = last && pair_valid && (pairs_q != '1);
+  assign en_discards    = last && pair_discarded && (discards_q != '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q     <= '0;
+      pair_active_q <= 1'b0;
+    end else if (en_status) begin
+      if (start) begin
+        discard_q <= '0;
+      end else if (last && pair_valid) begin
+        discard_q <= pair_commit ? '1 : flagged;
+      end
+      pair_active_q <= last && !stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pairs_q <= '0;
+    end else if (en_pairs) begin
+      pairs_q <= pairs_q + COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discards_q <= '0;
+    end else if (en_discards) begin
+      discards_q <= discards_q + COUNT_W'(1);
+    end
+  end
+
+  // Interrupt pulse in the cycle before the counters move, so that the status
+  // bit and the counter are seen together
+  logic irq_q;
+  logic en_irq;
+
+  assign en_irq = irq_due || irq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else if (en_irq) begin
+      irq_q <= irq_due && pair_discarded && run_now;
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  event_t ev_q;
+  event_t ev_next;
+  logic   en_event;
+  logic [CLUSTER_IDX_W-1:0] first_flag;
+
+  always_comb begin
+    first_flag = '0;
+    for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
+      if (flagged[c]) begin
+        first_flag = CLUSTER_IDX_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    ev_next = '0;
+    if (last && pair_valid && pair_commit) begin
+      ev_next.valid = 1'b1;
+      ev_next.code  = EV_PAIR_DISCARD;
+      ev_next.index = '0;
+      ev_next.data  = {sign_q, 8'hFF};
+    end else if (last && pair_valid && (flagged != '0)) begin
+      ev_next.valid = 1'b1;
+      ev_next.code  = EV_PHASE_CHANGE;
+      ev_next.index = 4'(first_flag);
+      ev_next.data  = {flag_pairs, flag_halves};
+    end else if (settle_hit && (left_now != '0)) begin
+      ev_next.valid = 1'b1;
+      ev_next.code  = EV_PAIR_SKIP;
+      ev_next.index = 4'(tick.pair_phase);
+      ev_next.data  = {fault_now & left_now, left_now};
+    end else if (no_settle) begin
+      ev_next.valid = 1'b1;
+      ev_next.code  = EV_PAIR_SKIP;
+      ev_next.index = 4'(!tick.pair_phase);
+      ev_next.data  = {8'h00, 8'hFF};
+    end else if (start) begin
+      ev_next.valid = 1'b1;
+      ev_next.code  = EV_CLIMB_START;
+      ev_next.index = 4'(cfg.arb_cfg.mode);
+      ev_next.data  = cfg.climb_cfg.seed;
+    end
+  end
+
+  assign en_event = ev_next.valid || ev_q.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_q <= '0;
+    end else if (en_event) begin
+      ev_q <= ev_next;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  always_comb begin
+    stat.irq_climb                   = '0;
+    stat.irq_climb[IRQ_PAIR_DISCARD] = irq_q;
+  end
+
+  assign stat.pair_discard_count = discards_q;
+  assign events.ev_climb         = ev_q;
+
+  assign climb.request      = request_q;
+  assign climb.base         = base;
+  assign climb.step         = step;
+  assign climb.grad_t_filt  = grad_t_filt;
+  assign climb.grad_p_filt  = grad_p_filt;
+  assign climb.sign_pattern = sign_q;
+  assign climb.discard_mask = discard_q;
+  assign climb.skip_mask    = skip_q;
+  assign climb.pair_active  = pair_active_q;
+  assign climb.pair_count   = pairs_q;
 
 endmodule
