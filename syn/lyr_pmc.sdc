@@ -20,10 +20,17 @@ set_clock_uncertainty 50 [get_clocks clk]
 set io_max_delay [expr {0.40 * $clk_period}]
 set io_min_delay [expr {0.05 * $clk_period}]
 
+set reset_port [get_ports rst_n]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs $reset_port]
 
-# The reset is synchronous and enters through the same budget as data.
 set_input_delay  -clock clk -max $io_max_delay $data_inputs
 set_input_delay  -clock clk -min $io_min_delay $data_inputs
+
+# The synchronous reset comes from the SoC's reset synchronizer, a flop placed
+# beside the block, so it takes 10% of the cycle outside. Its fanout to every
+# flop of the block is left to the buffering of the layout flow.
+set_input_delay  -clock clk -max [expr {0.10 * $clk_period}] $reset_port
+set_input_delay  -clock clk -min $io_min_delay $reset_port
 set_output_delay -clock clk -max $io_max_delay [all_outputs]
 set_output_delay -clock clk -min $io_min_delay [all_outputs]
