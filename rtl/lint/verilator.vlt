@@ -13,6 +13,3 @@ lint_off -rule UNUSEDPARAM -file "*/lyr_pkg.sv"
 // links for the checkers and the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*/lyr_limit_if.sv" -match "*'lambda_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lyr_dvfs_if.sv" -match "*'trans_done'*"
-
-// The current headroom has no reader in this build.
-lint_off -rule UNUSEDSIGNAL -file "*/lyr_limit_if.sv" -match "*'i_headroom'*"
