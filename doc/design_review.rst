@@ -13,7 +13,7 @@ Lyrebird-PMC design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case.
 The fix is in the design and the specification. The last column names the test
-that covers the finding, or says that the unit is planned.
+that covers the finding.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +30,7 @@ that covers the finding, or says that the unit is planned.
      - High
      - The base is pulled down only to the lowest of the limiter, thermal and
        overcurrent ceilings and FMAX.
-     - Planned (climber).
+     - ``climb_r1_no_drift``.
    * - R2
      - A phase test of T+·f− against T−·f+ differs by 2δ/f for a steady
        memory-bound cluster, so a threshold either discards every pair or
@@ -39,7 +39,8 @@ that covers the finding, or says that the unit is planned.
      - Band test of the throughput ratio between 1 and f_hi/f_lo, widened by
        a threshold, per cluster and pair to pair. A flagged cluster's pair is
        discarded and the rail term dropped for all.
-     - Planned (climber).
+     - ``climb_r2_steady_keeps_pairs``, ``climb_phase_before_mid``,
+       ``climb_phase_at_mid``, ``climb_phase_after_mid``.
    * - R3
      - The regulator output sits below its setpoint by the load line, so a
        loaded cluster runs above the table frequency for the real voltage.
@@ -67,14 +68,14 @@ that covers the finding, or says that the unit is planned.
        memory-bound cluster far below its knee.
      - High
      - A cluster steps down only while its throughput elasticity is below κ.
-     - Planned (climber).
+     - ``climb_r6_effic_knee`` (a known failure, see the README).
    * - R7
      - A climb sized for 30 pairs plus filter lag, step shrink and a discarded
        first pair takes about 40 pairs, past the 60-epoch budget.
      - High
      - Climb across the range within 12 pairs, grow the step only while raw
        and filtered signs agree, keep 15 pairs for settling.
-     - Planned (climber).
+     - ``climb_r7_range``.
    * - R8
      - An urgent 0.5% trim hops to VCO/2, halving the cluster clock for a
        relock time.
@@ -82,7 +83,7 @@ that covers the finding, or says that the unit is planned.
      - Hop only for cuts to VCO/2 or below and on overcurrent or trip. A
        smaller urgent cut relocks with the throttle bridge until the
        acknowledge.
-     - ``small_urgent_cut_bridge``.
+     - ``small_urgent_cut_bridge``, and at the pins ``r8_bridge_pins``.
    * - R9
      - After a retry, the retry's late acknowledge is taken for the next
        command, so clocks rise while the rail still slews.
@@ -115,7 +116,7 @@ that covers the finding, or says that the unit is planned.
      - Medium
      - While stale, the proxy uses the higher of the acknowledged and the
        outstanding voltage code.
-     - Planned (proxy).
+     - ``proxy_r12_outstanding_raise``, ``proxy_stale_ack_timeout``.
 
 2 Second review
 ===============
@@ -238,3 +239,74 @@ regression test that now holds it.
      - CEIL_CFG.FALL_US spaces the falls. The tests use 5 µs, and the mean
        is 2.5 % under the cap.
      - ``cap_steady``, ``cap_step``, ``workload_step``
+
+4 Review of the unit designs
+============================
+
+The specifications of the droop response, thermal unit, proxy, climber and log
+were read against the requirements before and while their RTL was written,
+and the models and tests written from them found the faults below. Each was
+shown with a failing case. The fix is in the specification and the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - Every sensor is stale after reset, so every monitored zone entered
+       throttling at THERM_FLOOR and released only by rising STEP_CODES every
+       STEP_US µs, about 3.8 ms at the reset values. Every cluster ran near the
+       floor for that time after each reset.
+     - High
+     - A stale hold. A zone held at the floor for staleness releases at once
+       when a fresh sensor shows it is not hot, and otherwise goes on falling
+       from the floor.
+     - ``therm_zone_stale``, and every sequencing test after reset.
+   * - U2
+     - The sequencer applies SAFE.FCODE itself on a trip, three cycles before
+       the arbiter's hop flag for the trip reaches it, so the trip's safe point
+       relocked instead of hopping.
+     - Medium
+     - The sequencer takes the trip as hop permission for every channel at
+       once.
+     - ``trip_oc_same_cycle``, ``trip_before_oc``.
+   * - U3
+     - A FAULT_CLEAR whose write ended at the edge that raised a clock fault
+       reached the sequencer one cycle later and cleared that new fault.
+     - Medium
+     - The clear reaches the units in the write's own access cycle, so it acts
+       at the same edge and a fault raised there stays.
+     - ``fault_clear_meets_clock_fault``.
+   * - U4
+     - Under the cap the limiter ceiling hid the climber's ± perturbation, the
+       rail term then carried the ceiling's own moves, and the power gradient
+       turned negative. The rule said up at every pair, the step stayed at its
+       largest because a pull-down was not a flip, and the fast window ran up
+       to 9.7 % over the cap.
+     - High
+     - A cluster whose grant differs from its request at the settle point is
+       left out, a pull-down resets the step history, and no cluster steps up
+       while the ceiling is active or either headroom is negative.
+     - ``climb_opt_*``. The cap and throughput targets are still missed (see
+       the README).
+   * - U5
+     - In energy-efficiency mode a step down from above the knee could land
+       both halves below it. The elasticity rule then blocked every further
+       step down but nothing brought the cluster back, so it stayed below the
+       knee at a throughput loss of 8 to 10 %.
+     - High
+     - When the elasticity is not below κ, both directions become up, so the
+       cluster climbs back and the flip halves its step. KAPPA resets to 4.
+     - ``climb_effic_target``, ``climb_r6_effic_knee``.
+   * - U6
+     - A commit at the pair tick that ends a pair left cluster 0 out of the
+       pair-end update while the other seven clusters were updated and nothing
+       was counted as discarded.
+     - Medium
+     - (see the README for the state of this fix)
+     - ``climb_unit_commit_at_end``.
+

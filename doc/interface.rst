@@ -26,33 +26,28 @@ or resource, the outcome is stated.
 1.1 Units
 ---------
 
-The table below lists the units. Units marked *planned* are specified here but
-are not part of the present build. Register fields for planned units exist and
-hold their values, and the UNITS register shows which units are present.
+The table below lists the units. The UNITS register shows which units are
+present, and this build has all of them.
 
-======================  ==================================================  =========
-Unit                    Function                                            Build
-======================  ==================================================  =========
-``lyr_regs``            APB4 register file, shadow and active copies,       present
+======================  ==================================================
+Unit                    Function
+======================  ==================================================
+``lyr_regs``            APB4 register file, shadow and active copies,
                         tables, interrupt status
-``lyr_timebase``        Microsecond tick, epoch tick, pair phase,           present
+``lyr_timebase``        Microsecond tick, epoch tick, pair phase,
                         timestamp
-``lyr_telem``           Rail sample ingest, median of three, rail power,    present
+``lyr_telem``           Rail sample ingest, median of three, rail power,
                         staleness, overcurrent fast path
-``lyr_limit``           Three power windows, current filter, headroom,      present
+``lyr_limit``           Three power windows, current filter, headroom,
                         λ, frequency ceiling
-``lyr_arb``             Minimum over frequency requests, rail targets       present
-``lyr_dvfs``            Rail and clock transition sequencing                present
-``lyr_droop``           Droop detection, stretch and throttle               planned
-``lyr_proxy``           Activity-based power estimate                       planned
-``lyr_climb``           Perturbation climber                                planned
-``lyr_therm``           Thermal zones, throttling, trip                     planned
-``lyr_log``             Residency, energy, event FIFO                       planned
-======================  ==================================================  =========
-
-While a unit is planned, its outputs inside the block take the value that means
-no limit and no event: a frequency request or ceiling of 255, no trip, no droop,
-no stretch and throttle level 0 at the pins, and ``emergency_shutdown`` low.
+``lyr_arb``             Minimum over frequency requests, rail targets
+``lyr_dvfs``            Rail and clock transition sequencing
+``lyr_droop``           Droop detection, stretch and throttle
+``lyr_proxy``           Activity-based power estimate
+``lyr_climb``           Perturbation climber
+``lyr_therm``           Thermal zones, throttling, trip
+``lyr_log``             Residency, energy, event FIFO
+======================  ==================================================
 
 1.2 Number formats
 ------------------
@@ -178,8 +173,7 @@ reserved bits read 0 and are ignored.
 Reads of the log windows (section 5.6) may insert up to 8 wait states. A
 read the log has not answered after 8 wait states completes with ``pslverr``
 and read data 0. Writes to the log windows complete with ``pslverr`` and no
-wait state. While the log is planned, every access to those windows completes
-with no wait state, read data 0 and ``pslverr`` high.
+wait state.
 
 A transfer completes with ``pslverr`` high and changes no state when it:
 
@@ -714,15 +708,12 @@ cluster c, so the energy words end at 0xD4C. Reading the low word of an
 accumulator loads a snapshot of its high word, and a read of the high word
 returns that snapshot.
 
-An event entry is 64 bits. The low word holds the source in bits 31:28, the
-event code in bits 27:20, the unit index in bits 19:16 and the data in bits
-15:0. The high word holds the µs timestamp. Source numbers and event codes
-are given in section 15.
+The event entry format, the sources and the event codes are given in section
+15.
 
 A read may insert up to 8 wait states (section 3.1). Every other offset of
 the windows, and every write to them, completes with ``pslverr`` and read
-data 0. While the log is planned, every access to 0x800 to 0xFFC completes
-with ``pslverr`` and read data 0.
+data 0.
 
 6 Commit
 ========
@@ -1141,9 +1132,7 @@ value of SAFE.FCODE (0x10).
 The sequencer asks the droop unit for throttle level BRIDGE_LEVEL on a cluster
 from an urgent decrease request without a hop until its acknowledge
 (``droop_bus.bridge_req[c]``). The droop unit's throttle pins show the higher
-of its own level, the overcurrent level and the bridge level. While the droop
-unit is planned, the bridge request is visible on that interface signal only
-and the pins stay at 0.
+of its own level, the overcurrent level and the bridge level (section 11.4).
 
 An increase for a cluster whose droop response is active waits until it ends.
 
@@ -1170,62 +1159,1513 @@ Quiet period                                          16 × QUIET + 1 to + 16
 N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup at
 the compute floor is current, 2 to 4 cycles after the floor changes.
 
-11 Planned units
-================
+11 Droop response
+=================
 
-The rules below fix the behaviour of the planned units where it bears on the
-present build and on the design review.
+The droop unit watches the timing-margin code of each cluster and answers a
+droop with a clock-stretch request, an issue-throttle level or both. It also
+drives the throttle pins for the overcurrent fast path and for the
+sequencer's throttle bridge. The unit runs whether or not CTRL.EN is set.
+Each of the eight clusters has its own detector, hold timer, ramp timer and
+event counter. The eight channels are identical and never interact, except
+that they share one event port and one interrupt bit.
 
-11.1 Droop response
+The rules below are written per cluster and per cycle. Cycle *k* is any
+cycle, and ``m(k)`` is the registered timing-margin code in cycle *k*, which is
+the ``tmargin`` pin value of cycle *k* − 1. A configuration value named with
+``(k)`` is the active value that the unit sees in cycle *k*. After a commit the
+unit sees the new values from the cycle after the epoch boundary (section 6),
+so an output that is registered from them follows one cycle later again.
+
+11.1 Detection and hold
+-----------------------
+
+Each cluster keeps a droop state ``A``, which is 0 after reset. The pin is
+ignored while ``rst_n`` is low, so ``m`` is 63 in the first cycle after reset.
+Droop starts in cycle *k* when
+
+``start(k) = !A(k) && m(k) < DROOP_THRESH(k)``
+
+and ends in cycle *k* when
+
+``end(k) = A(k) && m(k) ≥ DROOP_THRESH(k) + DROOP_HYST(k) && n(k) ≥ H``.
+
+The sum DROOP_THRESH + DROOP_HYST is formed in 7 bits, so a sum above 63 is
+never reached and such a droop does not end until a commit lowers it. ``n(k)``
+is the number of consecutive cycles, up to and including *k*, in which ``A``
+has been 1. ``H`` is the DROOP_HOLD seen in the cycle of the start. A later
+change of DROOP_HOLD applies to the next droop. The state follows
+
+``A(k+1) = start(k) || (A(k) && !end(k))``.
+
+Droop therefore lasts at least max(1, DROOP_HOLD) cycles. A code that falls
+below the threshold again while droop is active neither restarts nor extends
+the hold. An end is always followed by at least one cycle with ``A`` low, so
+a code that stays below the threshold cannot end a droop.
+
+11.2 Stretch
+------------
+
+The stretch request is registered:
+
+``stretch_req(k+1) = A(k+1) && DROOP_STRETCH(k)``.
+
+A code below the threshold at the pin in cycle *t* raises ``stretch_req`` in
+cycle *t* + 2. This is the only stretch source, so every crossing is answered
+within the 4-cycle bound of the requirements with two cycles to spare.
+
+11.3 Droop throttle level and ramp
+----------------------------------
+
+Each cluster keeps a droop level ``D`` (3 bits) and a ramp timer ``r``, both 0
+after reset. ``R`` is DROOP_RAMP, where 0 acts as 1. In every cycle *k* the
+first matching row of the table below sets ``D(k+1)`` and ``r(k+1)``.
+
+================================================  ===============  ===============
+Condition in cycle *k*                            ``D(k+1)``       ``r(k+1)``
+================================================  ===============  ===============
+DROOP_THROTTLE(k) = 0                             0                0
+``A(k+1)`` = 1                                    DROOP_LEVEL(k)   0
+``end(k)``                                        ``D(k)``         R(k)
+``D(k)`` > 0 and ``r(k)`` ≤ 1                     ``D(k)`` − 1     R(k)
+``D(k)`` > 0                                      ``D(k)``         ``r(k)`` − 1
+otherwise                                         0                0
+================================================  ===============  ===============
+
+After an end in cycle *k*, the level that droop held is kept for R cycles
+(*k* + 1 to *k* + R), then each lower level for R cycles, and the level is 0
+from cycle *k* + 1 + ``D(k)`` × R. A DROOP_RAMP change takes effect at the
+next level step, because the interval under way keeps its count. A new droop
+during the ramp sets the level back to DROOP_LEVEL at once and abandons the
+ramp.
+
+11.4 Throttle merge
 -------------------
 
-Each cluster's ``tmargin`` is registered and compared with DROOP_THRESH.
-Droop starts when the code is below the threshold and ends when it is at least
-DROOP_THRESH + DROOP_HYST and DROOP_HOLD cycles have passed since it started.
-``stretch_req`` is high from the second cycle after a code below the threshold
-reaches the pin, while DROOP_STRETCH is set. The throttle jumps to DROOP_LEVEL
-while DROOP_THROTTLE is set and ramps down one level per DROOP_RAMP cycles
-after droop ends. The throttle pins show the highest of this level,
-OC_LEVEL while the registered compute alert is high, and the bridge level.
+The throttle pins are registered and show the highest of three sources:
 
-11.2 Power proxy
+``throttle_level(k+1) = max(D(k+1), O(k), B(k))``
+
+where ``O(k)`` is OC_LEVEL(k) while the registered compute overcurrent alert
+is high in cycle *k*, else 0, and ``B(k)`` is the QUIET.BRIDGE_LEVEL of cycle
+*k* while the sequencer's bridge request for the cluster is high in cycle *k*,
+else 0. The registered alert follows the ``oc_alert[0]`` pin by one cycle
+(section 8.3), so an alert at the pin in cycle *t* sets all eight clusters'
+pins to at least OC_LEVEL in cycle *t* + 2, and its fall releases them in
+cycle *t* + 2 as well. Neither OC_LEVEL nor the bridge level depends on the
+MODE droop bits. The uncore alert does not reach the throttle.
+
+The bridge request rises with ``freq_req`` of an urgent decrease made without
+a hop and falls in the cycle after ``freq_ack`` (section 10.6). The pins show
+BRIDGE_LEVEL from the cycle after the request rises to the cycle after it
+falls, both included.
+
+11.5 Configuration changes during droop
+---------------------------------------
+
+Every rule above reads the active configuration of the cycle it is applied
+in, so a commit while a droop is active has the effects below. Each takes
+effect in the second cycle after the epoch boundary.
+
+=========================================  =============================================
+Change at the commit                       Effect while droop is active or ramping
+=========================================  =============================================
+DROOP_STRETCH 1 to 0                       ``stretch_req`` falls, droop stays active
+DROOP_STRETCH 0 to 1                       ``stretch_req`` rises if droop is active
+DROOP_THROTTLE 1 to 0                      The droop level drops to 0 and any ramp ends
+DROOP_THROTTLE 0 to 1                      The level jumps to DROOP_LEVEL if droop is
+                                           active; a droop that has already ended does
+                                           not ramp
+DROOP_LEVEL                                Followed at once while droop is active; a
+                                           ramp under way continues from its level
+DROOP_THRESH, DROOP_HYST                   Used by the next compare; droop can start or
+                                           end in the first cycle that sees them
+DROOP_HOLD                                 Applies to the next droop
+DROOP_RAMP                                 Applies from the next level step
+OC_LEVEL, BRIDGE_LEVEL                     Used by the next merge
+=========================================  =============================================
+
+11.6 Sequencer deferral
+-----------------------
+
+``droop_bus.droop_active[c]`` is ``A(k)``. The sequencer does not start a
+frequency increase for a cluster while it is high (section 10.3). Decreases,
+hops and the safe point are not affected. The deferral does not depend on the
+MODE droop bits, so a droop that is only counted also holds back increases.
+
+11.7 Counters, status, interrupt and events
+-------------------------------------------
+
+Detection, counting, the interrupt and the events run whatever the MODE droop
+bits are. The outputs are listed in the table below.
+
+=====================  ==================================================================
+Output                 Rule
+=====================  ==================================================================
+DROOP_COUNT0..3        The count of cluster *c* increments at each ``start(k)`` and
+                       reads the new value from cycle *k* + 1. It saturates at 0xFFFF.
+DROOP_STATUS           [7:0] is ``A``, [15:8] is ``stretch_req`` as at the pins
+THROTTLE               [3c+2:3c] is ``throttle_level[c]`` as at the pins
+IRQ_STATUS.DROOP       Set at the edge that ends cycle *k* + 1 when any cluster has
+                       ``start(k)``, so it reads set from cycle *k* + 2
+EV_DROOP               One event per start, index = cluster, data = that cluster's
+                       DROOP_COUNT after the start
+=====================  ==================================================================
+
+The unit presents at most one event per cycle. A start in cycle *k* makes the
+cluster a candidate in cycle *k*. Each cycle the lowest-numbered candidate
+among the pending clusters and the clusters starting in that cycle is sent,
+and the event is valid in the next cycle. Its data is the cluster's count as
+updated in the cycle it is chosen. The others stay pending. A cluster that
+starts again while its event is still pending keeps one pending event, so
+its data then shows the later count, and the gap in the counts shows the
+merge. No other event is lost.
+
+11.8 Latency
+------------
+
+The table below gives the latencies at the pins for a code or alert at the
+pin in cycle *t*, with every condition of sections 11.1 to 11.4 met.
+
+=============================================  ============================
+Event at the pins in cycle *t*                 First cycle of the answer
+=============================================  ============================
+``tmargin`` below DROOP_THRESH                 ``stretch_req``, throttle,
+                                               DROOP_STATUS, DROOP_COUNT
+                                               and EV_DROOP at *t* + 2
+                                               (event at *t* + 2 when no
+                                               other cluster is pending)
+Same                                           IRQ_STATUS.DROOP reads set
+                                               at *t* + 3
+``tmargin`` at or above THRESH + HYST, hold    ``stretch_req`` and
+elapsed                                        DROOP_STATUS low at *t* + 2,
+                                               throttle steps down at
+                                               *t* + 2 + R
+``oc_alert[0]`` rises or falls                 Throttle pins at *t* + 2
+Bridge request rises or falls (cycle *y*)      Throttle pins at *y* + 1
+=============================================  ============================
+
+Every answer of the unit therefore reaches the pins within 2 cycles, against
+the 4-cycle bound for droop and overcurrent.
+
+11.9 Same-cycle meetings
+------------------------
+
+The table below gives the outcome where two inputs of a cluster meet in one
+cycle.
+
+====================================================  ==========================================
+Meeting in cycle *k*                                  Outcome
+====================================================  ==========================================
+``end(k)`` and the code below the threshold           Not possible: the end needs the code at or
+                                                      above DROOP_THRESH
+Droop start while the droop level ramps               The level returns to DROOP_LEVEL
+Droop start and the overcurrent alert                 The pins show the higher level
+Droop, the overcurrent alert and the bridge request   The pins show the highest of the three
+Droop start in several clusters                       Each counts; events in cluster order
+Commit in the cycle of a droop start                  The start uses the old values, the next
+                                                      cycle the new ones (section 11.5)
+Reset                                                 Every state, counter and pending event is
+                                                      cleared, and the pins read 0 from the cycle
+                                                      after the first cycle with ``rst_n`` low
+====================================================  ==========================================
+
+Note that a droop during a divider hop is handled like any other droop. The
+stretch and the throttle act on the cluster's clock and issue rate and not on
+the clock handshake, so a hop or relock under way completes as usual. Only a
+new frequency increase waits for the droop to end.
+
+12 Thermal
+==========
+
+The thermal unit takes the sixteen sensor codes, forms the temperature of
+nine zones (zone *c* for cluster *c*, zone 8 for the uncore), lowers each
+zone's frequency ceiling while the zone is hot, and raises the emergency trip.
+It runs whether or not CTRL.EN is set. Sensor capture, staleness and the trip
+act in the cycle of each sample. The zone temperatures and the ceilings are
+evaluated once per µs.
+
+In the rules below, *v* is the cycle of a sensor's ``therm_valid``, *T* the
+cycle of a µs tick and *E* = *T* + 2 the evaluation cycle that follows it,
+since the zone maximum is a compare tree of two pipeline stages. A
+configuration value is the active value that the unit sees in the cycle
+named. After a commit the unit sees the new values from the cycle after the
+epoch boundary (section 6).
+
+12.1 Sensors and staleness
+--------------------------
+
+In each cycle *v* with ``therm_valid[s]`` high, sensor *s* takes
+``therm_code[s]`` and is fresh from cycle *v* + 1. Its age, a count of µs
+ticks, restarts at 0. A sample in a tick cycle counts as newer than the tick,
+so the tick does not count.
+
+Each µs tick without a sample of the sensor in the same cycle increments the
+age of a fresh sensor, which saturates at 255. The sensor becomes stale in
+the cycle after the tick at which its age reaches or passes N, where N is
+SENSOR_STALE_US and 0 acts as 1. A stale sensor keeps its last code and is
+fresh again from the cycle after its next sample. Every sensor is stale after
+reset. THERM_STATUS[31:16] shows the stale flags.
+
+12.2 Zones
+----------
+
+Register ZONE_MAP\ *s* places sensor *s* in zone ZONE (0 to 8). The codes 9 to 15 place it
+in no zone, and such a sensor takes no part in any zone or in the trip, but
+its staleness is still tracked. A zone with at least one sensor is
+*monitored*. The snapshot of a µs tick in cycle *T* uses the zone map of
+cycle *T*, and the trip uses the map of the cycle that counts the sample.
+
+At each µs tick *T* the unit takes a snapshot of every zone. The snapshot
+uses the codes and stale flags of cycle *T*, so it includes every sample
+whose valid was in cycle *T* − 1 or earlier, and a sensor that becomes stale
+at this tick still counts as fresh.
+
+=====================  ==================================================================
+Zone value             Rule at the snapshot
+=====================  ==================================================================
+Temperature            The highest code of the fresh sensors of the zone. A zone with no
+                       fresh sensor keeps its previous temperature (0 after reset).
+Stale                  The zone is monitored and none of its sensors is fresh
+=====================  ==================================================================
+
+ZONE_TEMP0..8 show the temperature in [9:0] and the stale flag in [16] from
+cycle *T* + 2. The zone temperatures are also given to the power proxy. An
+unmonitored zone reads stale 0.
+
+12.3 Zone throttle
+------------------
+
+Each zone keeps a throttle flag, a ceiling, a step count and the direction
+of its last evaluation. An idle zone has ceiling 255 and throttle flag 0,
+which is also the state after reset. In cycle *E* every zone is evaluated
+with the snapshot of *T* and the configuration of *E*. The symbols below are
+used.
+
+=============  ==============================================================
+Symbol         Meaning
+=============  ==============================================================
+θ              The zone's temperature
+Th             THERM_THRESH of the zone
+S              STEP_CODES, 0 acts as 1
+U              STEP_US, 0 acts as 1
+F              THERM_FLOOR
+b              The base code: FCODE_ACK of cluster *z* in cycle *E*, and for
+               zone 8 the highest FCODE_ACK over the eight clusters
+hot            θ > Th
+cool           θ + THERM_HYST < Th, formed without overflow
+=============  ==============================================================
+
+A monitored zone enters throttling in cycle *E* when it is idle and either
+stale or hot. An unmonitored zone never enters, even while it holds a
+temperature above its threshold. A stale entry sets the ceiling to F and
+sets the zone's stale hold. A hot entry sets it to max(F, b − S), with b − S
+taken as 0 when S > b. An entry restarts the step count at 0 and sets the
+direction to fall (or to none for a stale entry).
+
+A throttling zone takes the first matching row below.
+
+=================================  ==================================================
+Condition in cycle *E*             Action
+=================================  ==================================================
+Not monitored                      Release: ceiling 255, throttle flag 0
+Stale                              Ceiling F, step count 0, direction none, stale
+                                   hold set
+Stale hold set and not hot         Release: ceiling 255, throttle flag 0, stale hold
+                                   cleared
+Hot                                Direction fall, step counted, stale hold cleared
+Cool                               Direction rise, step counted
+Neither                            Ceiling held, step count 0, direction none
+=================================  ==================================================
+
+A counted step works as follows. The count becomes count + 1 if the direction
+of the previous evaluation was the same, and 1 otherwise. When it reaches U,
+the step is taken and the count restarts at 0. A fall sets the ceiling to
+max(F, ceiling − S) with the difference taken as 0 below 0. A rise releases
+the zone (ceiling 255, throttle flag 0) when ceiling + S > 255 and otherwise
+sets the ceiling to max(F, ceiling + S). In every evaluation in which a
+throttling zone is not released, its ceiling is also raised to F if it is
+below F, so that a commit of a higher floor takes effect at the next µs.
+
+With the temperature above the threshold throughout, the ceiling therefore
+falls S codes at entry and then S codes every U µs. Below the threshold
+minus the hysteresis it rises S codes every U µs and releases at the first
+rise past 255. Between the two the ceiling holds and the step count
+restarts. A stale zone is held at F. Once a sensor is fresh again, the zone
+follows the same rules from F.
+
+A stale hold is a fail-safe for missing information and not a thermal
+response, so it ends in the first evaluation that finds a fresh sensor in the
+zone. The zone then releases at once unless it is hot, in which case it goes
+on falling from F as above. Every monitored zone is stale after reset, so it
+is held at F from the first µs until its first sample, and released at the
+evaluation after that unless it is hot. The stale hold is cleared at every
+release and is 0 after reset.
+
+12.4 Cluster ceiling
+--------------------
+
+The thermal ceiling of cluster *c* is the lower of the ceilings of zone *c*
+and zone 8, so the uncore zone limits every cluster. It is given to the
+arbiter and the climber and shown in THERM_CEIL0..1 from cycle *E* + 1.
+THERM_STATUS[8:0] shows the throttle flags from cycle *E* + 1. While a zone
+throttles, its ceiling is never below the THERM_FLOOR of its last
+evaluation.
+
+12.5 Trip
+---------
+
+Each sensor counts its consecutive samples at or above TRIP (4 bits,
+saturating at 15). A sample taken in cycle *v* is counted in cycle *v* + 1 with
+the configuration of that cycle, as follows.
+
+==================================================  ========================
+Sample in cycle *v*                                 Count
+==================================================  ========================
+Sensor in no zone                                   0
+Code below TRIP                                     0
+Code at or above TRIP, sensor stale in cycle *v*    1
+Code at or above TRIP, sensor fresh in cycle *v*    count + 1
+==================================================  ========================
+
+A sensor that goes stale between two samples therefore starts a new run. The
+trip is raised when a sample brings the count to at least TRIP_COUNT, where 0
+acts as 1. From cycle *v* + 2 ``emergency_shutdown`` is high, STATUS.TRIP is
+set and the sequencer is sent to its safe point with divider hops allowed
+(sections 10.1 and 10.4). All three hold until reset, since nothing else
+clears the trip. The zone throttle keeps running after a trip. A change of
+TRIP or TRIP_COUNT does not clear the counts.
+
+12.6 Interrupts and events
+--------------------------
+
+The interrupts are pulses from registers, as listed below.
+
+====================  ================================================================
+Bit                   Set
+====================  ================================================================
+THERM_THROT (10)      At the edge that ends cycle *E* + 1 when any zone enters
+                      throttling in cycle *E*, so it reads set from *E* + 2
+THERM_TRIP (9)        At the edge that ends cycle *v* + 2 of the sample that trips,
+                      so it reads set from *v* + 3
+====================  ================================================================
+
+The events are given in the table below. Each carries the zone or sensor in
+its index field.
+
+=====================  ========  ==============================================
+Event                  Index     Data
+=====================  ========  ==============================================
+EV_THERM_TRIP          Sensor    The sensor's code, once after reset
+EV_THERM_STALE         Zone      The zone's held temperature, when a monitored
+                                 zone becomes stale at a snapshot
+EV_THERM_THROTTLE      Zone      The ceiling after the entry
+EV_THERM_RELEASE       Zone      The zone's temperature (also at the release
+                                 that ends a stale hold)
+=====================  ========  ==============================================
+
+The unit presents at most one event per cycle. Events raised in the same
+cycle wait in pending slots and are sent in the order: trip, then zone 0 to
+zone 8, and within a zone stale, throttle, release. A new event is sent in
+the cycle after it is raised when no slot of higher order is pending. The
+trip is raised in cycle *v* + 1 and the zone events in cycle *E*. A zone
+raises at most two events per µs (a stale entry raises stale and throttle),
+so at most 19 events wait at once, and all of them are sent before the next
+snapshot changes their data, even at the shortest µs of 20 cycles. No event
+is lost. The data of a zone event is read when it is sent, and it is the
+value set in the evaluation that raised it.
+
+12.7 Latency
+------------
+
+The table below gives the first cycle of each output.
+
+==========================================  ==================================
+Input                                       Output
+==========================================  ==================================
+``therm_valid`` in cycle *v*                Sensor fresh in THERM_STATUS at
+                                            *v* + 1
+Tripping sample in cycle *v*                ``emergency_shutdown``,
+                                            STATUS.TRIP and EV_THERM_TRIP at
+                                            *v* + 2, IRQ_STATUS.THERM_TRIP at
+                                            *v* + 3
+µs tick *N* without a sample                Sensor stale at the next cycle
+µs tick in cycle *T*                        ZONE_TEMP at *T* + 2, ceilings,
+                                            THERM_CEIL and throttle flags at
+                                            *T* + 3, IRQ_STATUS.THERM_THROT
+                                            at *T* + 4
+==========================================  ==================================
+
+12.8 Same-cycle meetings
+------------------------
+
+The table below gives the outcome where two inputs meet in one cycle.
+
+====================================================  ==========================================
+Meeting                                               Outcome
+====================================================  ==========================================
+A sample in a µs tick cycle                           The sensor stays fresh and its age
+                                                      restarts. The code joins the snapshot of
+                                                      the next tick.
+A sensor goes stale at the tick of a snapshot         It counts as fresh in that snapshot and
+                                                      as stale in the next
+A zone becomes stale in an evaluation where a step    The stale rule wins: ceiling F, step
+is due                                                count 0
+A zone is both stale and idle                         Stale entry: stale event, then throttle
+                                                      event, interrupt
+Trip and an overcurrent alert in the same cycle, or   Independent. The trip latches and
+a few cycles apart                                    reaches the pins at *v* + 2, and the
+                                                      alert throttles every cluster from two
+                                                      cycles after its pin (section 11.4).
+                                                      Both interrupts are set, and each unit
+                                                      logs its own event. The safe point of the
+                                                      trip uses divider hops, as the
+                                                      overcurrent ceiling does.
+Tripping sample in an evaluation cycle                The trip event is sent first
+Two sensors trip in the same cycle                    One trip, one event, lowest sensor
+Commit in cycle *E* or between *v* and *v* + 1        The evaluation and the count use the
+                                                      values seen in their own cycle
+Trip while the controller is disabled                 ``emergency_shutdown`` rises. The
+                                                      sequencer keeps the trip, so the safe
+                                                      point holds from the next enable until
+                                                      reset (section 10.4).
+Reset                                                 Every state is cleared, every sensor is
+                                                      stale, ``emergency_shutdown`` is low from
+                                                      the cycle after the first cycle with
+                                                      ``rst_n`` low
+====================================================  ==========================================
+
+12.9 Thermal-only mode
+----------------------
+
+In thermal-only mode the arbiter grants each cluster the lower of FMAX and
+its protective ceilings without the limiter ceiling (section 10.1). The
+thermal ceiling then sets the operating point on its own, and this unit
+behaves exactly as in the other modes.
+
+13 Power proxy
+==============
+
+The proxy estimates the power of each cluster once per µs from its activity
+counts, the compute-rail voltage, the cluster's zone temperature and the
+leakage table. The compute-rail estimate is the sum of the eight cluster
+estimates plus BASE_POWER. A calibration scale, trimmed against the measured
+compute-rail power while the compute telemetry is fresh, multiplies every
+cluster estimate. The limiter takes the rail estimate in place of the
+measured compute power while the compute rail is stale (section 9.1), and the
+climber and the log take the cluster estimates.
+
+The proxy runs whether or not CTRL.EN is set. All products are made on one
+16 × 16 multiplier, in a fixed schedule called a round that each µs tick
+starts. Every value below is unsigned and every right shift truncates, unless
+stated otherwise.
+
+13.1 Capture
+------------
+
+Each cluster has a capture bank that holds one batch of sixteen counts and a
+pending flag. In a cycle with ``act_valid[c]`` high, the bank of cluster *c*
+takes ``act_count[c]`` and the pending flag is set. The bank and the flag are
+0 after reset.
+
+A round takes the batch of cluster *c* in its take cycle, T + 5 + 16c
+(section 13.2). If the pending flag is set there, the batch starts: the round
+uses the bank as it was before that cycle, and the pending flag clears. If the
+flag is clear, the cluster keeps the dynamic term of its last batch. A batch
+is therefore pending from the cycle after its ``act_valid`` to the take cycle
+that starts it.
+
+An ``act_valid[c]`` while the pending flag of cluster *c* is set, in any cycle
+other than a take cycle of *c*, is an overrun. The new batch replaces the
+pending one, and the overrun is counted (section 13.6). An ``act_valid[c]`` in
+the take cycle of *c* is not an overrun. The old batch starts, and the new one
+is pending for the next round.
+
+13.2 Round
+----------
+
+A µs tick in cycle T starts a round when no round is running. A tick that
+arrives while a round is running is ignored by the proxy. A round runs from T
+to T + 209, so every tick starts a round when CYCLES_PER_US is at least 210.
+
+In cycle T the round takes a snapshot of the inputs below. Nothing else is
+sampled at the tick.
+
+========================  =====================================================
+Snapshot                  Source in cycle T
+========================  =====================================================
+``s``                     Compute stale flag, ``telem.stale[0]``
+``vm``                    Compute median voltage, ``telem.v_med[0]``
+``va``, ``vo``            Compute codes ``dvfs.vcode_ack[0]`` and
+                          ``dvfs.vcode_out[0]``
+``t[c]``                  Zone temperature of cluster *c*,
+                          ``therm.zone_temp[c]``, *c* = 0 to 7
+========================  =====================================================
+
+The clusters are visited in index order, 0 to 7, once in every round. The
+table below gives the cycle of each step, with T the cycle of the tick, *c*
+the cluster and *k* the count index. A configuration field or table entry is
+read in the cycle of the step that uses it, so a commit or a table write takes
+effect at the next such step.
+
+=====================  ==================================================  ===========================
+Cycle                  Step                                                Configuration read
+=====================  ==================================================  ===========================
+T                      Snapshot
+T + 1                  Scale clamp (section 13.4)                          SCALE_MIN, SCALE_MAX
+T + 2                  Status flags                                        SCALE_MIN, SCALE_MAX
+T + 1                  Voltage map product                                 VMAP_SLOPE
+T + 4                  Voltage ``v``                                       VMAP_OFFSET
+T + 5                  Voltage leakage point                               LEAK_V_BASE, LEAK_V_SHIFT
+T + 5 + 16c            Take of cluster *c*
+T + 6 + 16c + k        Product of count *k* and weight *k*                 ACT_WEIGHTk
+T + 25 + 16c           Dynamic term ``D[c]`` (taken clusters only)         DYN_SHIFT
+T + 132 + 8c           Temperature leakage point of cluster *c*            LEAK_T_BASE, LEAK_T_SHIFT
+T + 133 + 8c           Leakage entries of cluster *c*                      LEAK0..63
+T + 148                Rail sum starts                                     BASE_POWER
+T + 148 + 8c           ``cluster_valid[c]``, new ``cluster_pwr[c]``
+T + 206                ``rail_est_valid``, new ``rail_est``, M taken       CAL_DEAD
+T + 208                Calibration step and due flag formed                CAL_STEP, CAL_US
+T + 209                Scale, calibration count                            SCALE_MIN, SCALE_MAX
+T + 210                Status flags                                        SCALE_MIN, SCALE_MAX
+=====================  ==================================================  ===========================
+
+13.3 Arithmetic
+---------------
+
+**Voltage.** The round uses one 12-bit voltage ``v``. While the round is
+fresh (``s`` = 0) it is ``vm``. While it is stale,
+
+``v = min(4095, VMAP_OFFSET + ((max(va, vo) × VMAP_SLOPE) >> 8))``.
+
+``vcode_out`` holds the code of the last command issued, in flight or not,
+and equals the acknowledged code once a command completes. The higher of the
+two is taken whether or not the command is still in flight, so that a raise
+abandoned after its last retry still counts at its commanded code, because
+the regulator may have reached it.
+
+**Dynamic term.** For a taken batch ``a[0..15]`` of cluster *c*, with
+``w[k]`` = ACT_WEIGHTk,
+
+``A = Σ w[k] × a[k]`` (36 bits, exact), ``D[c] = min(65535, A >> DYN_SHIFT)``.
+
+``D[c]`` is kept until the next batch of the cluster is taken, and is 0 after
+reset. A cluster that has had no batch since reset is therefore estimated at
+its leakage alone. Every round then forms
+
+``Q = ((v << 4) × (v << 4)) >> 16``, ``P[c] = (D[c] × Q) >> 16``.
+
+**Leakage.** The table has points at voltage LEAK_V_BASE + i ×
+2\ :sup:`LEAK_V_SHIFT` and temperature LEAK_T_BASE + j ×
+2\ :sup:`LEAK_T_SHIFT`, *i* and *j* from 0 to 7, with entry LEAK(8i + j). A
+value *x* (``v``, or ``t[c]``) is placed against its grid (base *b*, shift
+*h*) as a point index *p* and an 8-bit fraction *f*:
+
+- *x* < *b*: *p* = 0, *f* = 0,
+- otherwise, with *d* = *x* − *b* and *q* = *d* >> *h*: if *q* ≥ 7, *p* = 7
+  and *f* = 0, else *p* = *q* and *f* = ((*d* << 8) >> *h*) mod 256.
+
+With (*i*, *fv*) from ``v``, (*j*, *ft*) from ``t[c]``, *i1* = min(*i* + 1, 7)
+and *j1* = min(*j* + 1, 7), the leakage is
+
+``La = lerp(LEAK(8i + j), LEAK(8i + j1), ft)``,
+``Lb = lerp(LEAK(8·i1 + j), LEAK(8·i1 + j1), ft)``,
+``L[c] = lerp(La, Lb, fv)``,
+
+where ``lerp(a, b, f)`` is ``a + (((b − a) × f) >> 8)`` when b ≥ a and
+``a − (((a − b) × f) >> 8)`` otherwise. Each interpolation truncates toward
+its first point, so every value stays within 16 bits. Values beyond both ends
+of a grid take the end point exactly.
+
+**Cluster estimate.** With ``scale`` the calibration scale (Q2.14) after the
+clamp of cycle T + 1,
+
+``C[c] = min(2^18 − 1, ((P[c] + L[c]) × scale) >> 14)``,
+
+where the 17-bit sum and the product are exact.
+
+**Rail estimate.**
+
+``R = min(2^18 − 1, BASE_POWER + Σ C[c])``,
+
+with the sum exact before the saturation.
+
+13.4 Calibration
 ----------------
 
-The proxy estimates each cluster's power from its activity counts, the rail
-voltage and a leakage table, and the compute rail as the cluster sum times a
-calibration scale plus BASE_POWER. While the compute rail is stale it uses the
-higher of the acknowledged and the outstanding voltage code through the
-voltage map, so that an unacknowledged raise is never underestimated.
-Calibration is frozen while the compute rail is stale.
+The scale is 0x4000 (1.0) after reset. An enable or a disable leaves it
+unchanged. The scale is written in two cycles of every round. In the cycle
+after each write, the status flags are formed from the new scale and the
+bounds read in that cycle, ``at_min`` = (scale = SCALE_MIN) and ``at_max`` =
+(scale = SCALE_MAX), and they read the new values from the cycle after that
+(T + 3 and T + 211).
 
-11.3 Climber
+- In T + 1 the scale is clamped, ``scale ← min(max(scale, SCALE_MIN),
+  SCALE_MAX)``. SCALE_MAX wins when the range is empty. This step only changes
+  the scale after a commit of new bounds.
+- In T + 209 the scale takes the calibration step when one is due, and holds
+  otherwise.
+
+A round is fresh when its snapshot ``s`` is 0. The calibration count *n* (16
+bits, 0 after reset) is updated in T + 209 of every round, from the due flag
+formed in T + 208:
+
+- a stale round sets *n* to 0, and no step is made,
+- a fresh round with *n* + 1 ≥ N makes the step and sets *n* to 0, where N is
+  CAL_US and 0 acts as 1,
+- any other fresh round sets *n* to *n* + 1.
+
+A commit does not restart the count. A new CAL_US applies from the next
+T + 208, so a count already at or past the new N − 1 makes the step at the
+end of the next fresh round. The first step after reset, or after the compute
+rail turns fresh, comes at the end of the N-th fresh round.
+
+The step compares the round's rail estimate R with M, the value of
+``telem.rail_pwr[0]`` in cycle T + 206. This is the compute power of the
+telemetry power valid that follows the round's own tick (T + 5, section 8.4),
+so M and R belong to the same µs snapshot.
+
+================================  ================================================
+Condition                         New scale
+================================  ================================================
+M > R + CAL_DEAD                  min(max(scale + CAL_STEP, SCALE_MIN), SCALE_MAX)
+M + CAL_DEAD < R                  min(max(scale − CAL_STEP, SCALE_MIN), SCALE_MAX)
+otherwise                         scale
+================================  ================================================
+
+The sums are exact and ``scale − CAL_STEP`` may be negative, in which case the
+result is SCALE_MIN. Calibration is frozen while the compute rail is stale,
+and PROXY_STATUS.CAL_FROZEN shows the snapshot ``s`` of the latest round (1
+after reset).
+
+13.5 Outputs
 ------------
 
-The climber perturbs the eight clusters in + and − epochs of a pair with an
-LFSR sign pattern. It pulls a base code down only to the lowest of the
-limiter, thermal and overcurrent ceilings and FMAX, never to its own − half.
-A cluster whose clock transition is still in flight at the settle point, or
-that has a clock fault, is left out of the pair. A commit inside a pair
-discards the pair. A phase change is detected by a band test on the
-throughput ratio of the two halves and discards that cluster's pair.
+Every round recomputes all eight cluster estimates, whether or not a batch
+was taken for the cluster. The link signals below are registered and hold
+their values between updates. The climber samples every cluster estimate and the rail estimate in the cycle
+of ``rail_est_valid``, when all eight cluster estimates of the same round are
+in place.
 
-11.4 Thermal
-------------
+==========================  =====  =================================================
+Signal                      Width  Value
+==========================  =====  =================================================
+``cluster_valid[c]``        1      High for one cycle, T + 148 + 8c
+``cluster_pwr[c]``          18     ``C[c]`` of the latest round, from T + 148 + 8c
+``rail_est_valid``          1      High for one cycle, T + 206
+``rail_est``                18     R of the latest round, from T + 206
+``scale``                   16     Calibration scale
+``cal_frozen``              1      Snapshot ``s`` of the latest round
+``scale_at_min``            1      ``at_min``
+``scale_at_max``            1      ``at_max``
+==========================  =====  =================================================
 
-A zone's temperature is the highest fresh sensor mapped to it. A zone above
-its threshold lowers its cluster's ceiling one step per STEP_US µs and raises
-it below the threshold less the hysteresis. A fresh sensor at or above TRIP for
-TRIP_COUNT consecutive samples asserts ``emergency_shutdown`` until reset and
-enters the safe point.
+Every estimate is 0 after reset, until the first round replaces it. The
+registers below show the same values.
 
-11.5 Log
---------
+=================  ========  ==================================================
+Register           Offset    Fields
+=================  ========  ==================================================
+PROXY_RAIL         0x084     [17:0] ``rail_est``
+PROXY_SCALE        0x088     [15:0] ``scale``
+PROXY_STATUS       0x0EC     [0] CAL_FROZEN, [1] SCALE_AT_MIN, [2] SCALE_AT_MAX
+OVERRUN            0x0E0     [15:0] overruns, all clusters
+PROXY_CLUSTER0..7  0x700     [17:0] ``cluster_pwr[c]`` at 0x700 + 4c
+=================  ========  ==================================================
 
-The log counts residency per cluster and V/F point, accumulates energy, and
-keeps a 128-entry event FIFO readable through the windows of section 5.6. A
-full FIFO drops the newest event, counts it and sets LOG_OVERFLOW.
+13.6 Overrun and events
+-----------------------
 
-12 Errors
+For overruns in cycle *k*, the OVERRUN counter adds the number of clusters
+that overran in that cycle, saturating at 0xFFFF, and reads the new value from
+cycle *k* + 1. IRQ_STATUS.ACT_OVERRUN is set at the edge that ends *k* + 1.
+
+The proxy logs the events below (source 2) and presents at most one event
+per cycle. An overrun in cycle *k* is presented in *k* + 1, and a bound event
+in the third cycle after its scale write (T + 4 or T + 212).
+
+===============  ================================  ==========================================
+Code             Index                             Data
+===============  ================================  ==========================================
+EV_OVERRUN       Lowest cluster in the mask        [7:0] mask of the clusters that overran
+EV_CAL_BOUND     [0] reached SCALE_MIN,            [15:0] new scale
+                 [1] reached SCALE_MAX
+===============  ================================  ==========================================
+
+EV_CAL_BOUND is logged when the flag update that follows a scale write sets
+``at_min`` or ``at_max`` while it was clear. Its index names the flags that
+rose in that update. A scale held at a bound logs nothing more. When an
+EV_CAL_BOUND event and an overrun are due in the same cycle, the bound event
+is presented, and the overrun follows in the next cycle, merged into one
+EV_OVERRUN event with any overrun of that next cycle.
+
+13.7 Same-cycle meetings
+------------------------
+
+The table below gives the outcome wherever two requests meet on the proxy's
+state in one cycle.
+
+==================================================  ==============================================
+Meeting                                             Outcome
+==================================================  ==============================================
+``act_valid[c]`` in the take cycle of *c*           The old batch starts, the new one is pending,
+                                                    no overrun
+``act_valid[c]`` with a batch pending, in a µs      Overrun, the new batch replaces it
+tick cycle or any other cycle but the take
+Overruns of several clusters in one cycle           Counted each, one event with their mask
+µs tick while a round is running                    Ignored, no snapshot, no round
+Stale change in T + 209, or anywhere in a round     No effect on that round, which uses ``s``
+Commit in a running round (a skipped tick)          Later steps of the round read the new values
+Table write while disabled, in a running round      Later steps of the round read the new entries
+EV_CAL_BOUND and an overrun due in one cycle        Bound event first, overrun event one cycle
+                                                    later
+W1C of ACT_OVERRUN as an overrun sets it            The bit stays set (section 6)
+==================================================  ==============================================
+
+13.8 Reset
+----------
+
+Every capture bank, pending flag and dynamic term, every estimate, the
+calibration count, the status flags, the event port and the OVERRUN counter
+are 0 after reset. The scale is 0x4000 and CAL_FROZEN is 1. No round is
+running, and the first µs tick after reset starts the first round.
+
+14 Climber
+==========
+
+The climber searches for the frequency codes that give the most throughput
+under the power cap (cap-and-climb mode) or the most throughput per watt
+(energy-efficiency mode). It keeps a base code per cluster and perturbs all
+eight clusters at once with a pseudo-random sign pattern, in pairs of a +
+epoch and a − epoch. From the work and power measured in the two halves it
+forms a throughput gradient and a power gradient per cluster, filters them,
+and steps each base code up or down once per pair. Its requests enter the
+arbiter as the mode request (section 10.1), so every ceiling still applies to
+the grants.
+
+All products of the pair-end computation are made on one 16×16 unsigned
+multiplier, one product per cycle, and there is no divider. Ratios are
+compared by cross-multiplication.
+
+In this section *E* is the cycle of an epoch tick, and a value "in cycle *t*"
+is the value that the climber sees in that cycle. After a commit the climber
+sees the new active values from cycle *E* + 1 (section 6). ``sat16(x)`` clamps
+a signed value to −32768 to 32767, ``>>>`` is an arithmetic (floor) shift,
+``>>`` a logical shift of an unsigned value, and ``msb(x)`` the index of the
+highest set bit of x (−1 for x = 0).
+
+14.1 Running and idle
+---------------------
+
+The climber runs in cycle *t* when all of the following hold in that cycle:
+CTRL.EN is set (``cfg.enable``), the sequencer is running
+(``dvfs.running``) and not at the safe point (``dvfs.safe_active`` low), and
+MODE is 1 (cap-and-climb) or 2 (energy-efficiency).
+
+While it does not run, the climber is idle. Its request of cluster *c* then
+follows the arbiter's grant: in every cycle in which ``request[c]`` differs
+from ``grant[c]`` it takes the grant at the end of the cycle. The arbiter
+ignores the request in fixed and thermal-only mode, and at a mode entry the
+request already equals the present grant, so the entry causes no transition.
+The base codes, filters, step sizes and status words hold their values while
+idle. No other register of the climber changes while idle.
+
+The climber starts in the first cycle *R* in which it runs after a cycle in
+which it did not (a commit that enters a climbing mode, the end of the
+start-up or of a safe point while a climbing mode is active, or the first
+cycle after reset release in which all conditions hold). At the end of cycle
+*R*:
+
+- every base code and every request take the grant of the cluster in cycle
+  *R*, and the requests hold that value until the first pair starts,
+- every filtered gradient is cleared to 0,
+- every step size takes STEP_MIN (0 acts as 1),
+- every last direction is cleared (none), and every pair-to-pair reference is
+  marked invalid,
+- the LFSR is loaded with SEED (0 acts as 0x0001),
+- CLIMB_STATUS bits 24 to 0 are cleared, and
+- event EV_CLIMB_START is reported (section 14.8).
+
+Every request resets to 255 (no limit). From then on the idle rule above or a
+start sets it.
+
+The climber stops in the first cycle in which it no longer runs (a disable, a
+safe point, or a commit that leaves the climbing modes). A pair in progress
+and a pair-end computation in progress are abandoned without counts or
+events, and CLIMB_STATUS.PAIR_ACTIVE clears at the end of that cycle. Cluster
+results already written by the abandoned computation (section 14.6) keep
+their new values. A stop and a start can follow in consecutive cycles, and the
+start then behaves as above.
+
+A change between the two climbing modes at a commit does not stop the
+climber. The new mode's step rule applies from the next pair-end computation
+that starts after the commit (section 14.9).
+
+14.2 Pairs and requests
+-----------------------
+
+The + epoch of a pair is an epoch whose pair phase is 0, and the − epoch is the
+following epoch, whose phase is 1 (section 7). In the tick cycle the timebase
+already shows the new phase, so a *pair tick* is an epoch tick with
+``pair_phase`` = 0 and a *mid tick* is an epoch tick with ``pair_phase`` = 1.
+
+At every pair tick *E* in which the climber runs, other than its start cycle
+*R*, and no computation is in progress, the pair-end computation starts. It
+lasts to cycle *E* + 388. A pair that was in progress at *E* ends at *E*, and
+its results are computed (section 14.5). If no pair was in progress (the first
+pair tick after a start), the computation makes only the pull-down of section
+14.5.5. At the end of cycle *E* + 388 a new pair starts:
+
+1. The LFSR advances 8 steps and the sign pattern *S* is its bits 7 to 0.
+2. Bit *c* of *S* gives the sign of cluster *c*: ``s_c = +1`` when the bit is
+   1, and −1 when it is 0.
+3. The codes of the two halves are formed from the new base codes ``b_c``:
+
+   ``u_c = clamp(b_c + δ)``, ``d_c = clamp(b_c − δ)``
+
+   where δ is DELTA (0 acts as 1) and ``clamp(x) = max(F_LO, min(x, F_HI_c))``
+   is taken on the exact signed value. *u* is the up code and *d* the down
+   code. The + epoch requests ``r+_c = u_c`` when ``s_c`` = +1 and ``d_c``
+   otherwise, and the − epoch requests the other code, ``r−_c``.
+4. ``request[c]`` takes ``r+_c``, CLIMB_STATUS.SIGN takes *S*,
+   CLIMB_STATUS.SKIPPED is cleared and CLIMB_STATUS.PAIR_ACTIVE is set.
+
+PAIR_ACTIVE is set at the first pair start after a start and stays set until
+the climber stops. It is not cleared at a pair tick, so it also reads 1 from
+*E* to *E* + 388 while the computation runs between two pairs.
+
+At the mid tick *M* of a pair in progress, ``request[c]`` takes ``r−_c`` at
+the end of cycle *M*. The pair ends at the next pair tick.
+
+The LFSR is 16 bits wide, Galois form, shifting right, with the polynomial
+x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1. One step is
+
+``x ← (x >> 1) ^ (x[0] ? 0xB400 : 0)``.
+
+It is loaded only at a start, and advances only when a pair starts. A commit
+of a new SEED therefore takes effect at the next start.
+
+The cluster limits used by the climber are:
+
+- ``F_LO``, the ``fcode`` of compute entry 0 (0 acts as 1),
+- ``TOP``, the ``fcode`` of the highest compute entry whose guarded code
+  ``vcode + LL_GUARD_C`` is at most 255, or F_LO if no entry qualifies,
+- ``F_HI_c = min(FMAX_c, TOP)``.
+
+The pull-down ceiling of cluster *c* is
+
+``C_c = min(limiter ceiling, thermal ceiling[c], oc, FMAX_c)``
+
+where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is high and 255
+otherwise. F_LO, TOP, F_HI and C are sampled in cycle *E* + 1 of each pair
+tick and used for that whole computation and the pair that follows.
+
+The step-up gate ``H`` is sampled in the same cycle *E* + 1. It is set when
+``limit.ceil_active`` is high, when ``limit.headroom`` is below 0, or when
+``limit.i_headroom`` is below 0 (section 14.5.3).
+
+14.3 Settle point and left-out clusters
+---------------------------------------
+
+Each epoch of a pair has one settle point. The epoch tick is µs tick 0 of the
+epoch, and the settle point is the first µs tick *P* of the epoch that is at
+least max(1, SETTLE_US) µs ticks after it and at which no pair-end computation
+is in progress. If the epoch ends first, the half has no settle point. SETTLE_US
+must cover the computation (389 cycles) and the slowest transition, a rail
+raise plus a relock, or every moving cluster is left out.
+
+In the cycle of the settle point a cluster is left out of the pair when, in
+that cycle, ``dvfs.clk_busy[c]`` is high, ``dvfs.clk_fault[c]`` is high,
+``dvfs.fcode_ack[c]`` differs from ``grant[c]``, or ``grant[c]`` differs from
+``request[c]``. The last condition catches a half whose perturbation was cut
+by a ceiling or by the arbiter's clip. Such a half runs at a code the climber
+did not choose and is never measured. A half without a settle point
+leaves every cluster out. CLIMB_STATUS.SKIPPED collects the clusters left out
+in either half of the present pair.
+
+14.4 Measurement
+----------------
+
+The measurement window of a half opens at the end of its settle-point cycle
+and closes at the end of the epoch tick that ends the half. A value sampled in
+cycle *t* belongs to the window when *P* < *t* ≤ *E*\ :sub:`end`.
+
+Work. In every µs tick cycle *U* while running, the climber samples
+``work_count[c]`` and forms ``w = (work_count[c](U) − work_count[c](U')) mod
+2^32``, where *U'* is the previous µs tick. When *U* is in the window, w is
+added to the 48-bit work sum of that half, ``T+_c`` or ``T−_c``. The sums are
+cleared at the settle point, so ``T±_c`` is the work counted from the settle
+point to the end of the epoch, exact modulo 2\ :sup:`48`. The first tick after
+a start only loads the previous sample.
+
+Power. In every cycle with ``proxy.rail_est_valid`` high that is in the
+window, ``proxy.cluster_pwr[c]`` is added to the 32-bit power sum ``P±_c``
+and ``proxy.rail_est`` to the 32-bit rail sum ``R±``. These sums cannot
+overflow for epochs up to 10,000 µs.
+
+14.5 Pair-end computation
+-------------------------
+
+For every cluster the half sums are mapped to the up and down half by the
+sign: ``T_u = T+`` and ``T_d = T−`` when ``s_c`` = +1, and the other way round
+otherwise. The same holds for P, R and the codes (``f_u = u_c``, ``f_d = d_c``
+of the ended pair). ``b`` is the base code with which the pair ran. A cluster
+is *measured* when a pair was in progress, it was not left out in either half,
+and no commit was made inside the pair.
+
+14.5.1 Phase-change test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is made for every measured cluster. With θ = PHASE_THR:
+
+1. Halves. ``n = max(0, msb(T_u | T_d) − 14)``, ``a = T_u >> n``,
+   ``z = T_d >> n`` (both below 2\ :sup:`15`). The cluster is flagged when
+
+   ``256·a < (256 − θ)·z``, or
+
+   ``128·(a·f_d) > z·W`` with ``W = ((256 + θ)·f_u) >> 1``.
+
+2. Pair to pair, only while the cluster's reference is valid. ``M = T_u +
+   T_d`` (49 bits) and the reference ``M'`` with base ``b'`` from the previous
+   pair. The pair with the higher base is *h* and the other *l*; when ``b =
+   b'`` the present pair is *h*. ``n = max(0, msb(M | M') − 14)``, ``a =
+   M_h >> n``, ``z = M_l >> n``, and the test of step 1 is made with
+   ``b_h`` and ``b_l`` in place of ``f_u`` and ``f_d``.
+
+A steady cluster's ratio ``T_u / T_d`` lies between 1 (memory-bound) and
+``f_u / f_d`` (compute-bound), and the test flags a ratio outside that band
+widened by θ/256 on each side. A flagged cluster's pair is discarded, and the
+rail term is dropped for every cluster of the pair (section 14.5.2).
+
+14.5.2 Gradient terms and filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every measured, unflagged (*kept*) cluster:
+
+====================  ==============================================================
+Quantity              Definition
+====================  ==============================================================
+``ΔT``                ``T_u − T_d``, 49-bit signed
+``ΔP``                ``P_u − P_d``, 33-bit signed
+``ΔQ``                ``(R_u − R_d) − ΔP``, 34-bit signed, the rest of the rail
+``p``                 ``ΔP + (ΔQ >>> RAIL_SHIFT)``, or ``ΔP`` when any cluster of
+                      the pair is flagged
+``g_T``               ``sat16(ΔT >>> T_SHIFT)``
+``g_P``               ``sat16(p >>> P_SHIFT)``
+``G_T``               ``G_T + ((g_T − G_T) >>> FILT_K)``, with ``g_T − G_T`` exact
+``G_P``               ``G_P + ((g_P − G_P) >>> FILT_K)``
+====================  ==============================================================
+
+``G_T`` and ``G_P`` are the filtered gradients (CLIMB_GT, CLIMB_GP), and the
+rule of section 14.5.3 uses their new values. The rail term charges each
+cluster with the part of the rail's change that follows its sign, which
+includes the shared voltage moved by the fastest cluster.
+
+14.5.3 Step rule
+~~~~~~~~~~~~~~~~
+
+The rule is evaluated twice per kept cluster, on the filtered pair
+``(G_T, G_P)`` and on the raw pair ``(g_T, g_P)``, giving the directions
+``d_f`` and ``d_r`` in {−1, 0, +1}. λ is ``limit.lambda`` after its update at
+the pair tick, L = LAMBDA_SHIFT and D = DEAD_BAND. Products are exact.
+
+Cap rule. ``x = G_T·2^L − λ·G_P``. The direction is +1 when ``x > D·2^L``,
+−1 when ``x < −D·2^L`` and 0 otherwise.
+
+Energy-efficiency mode uses the cluster's own pair power and throughput,
+scaled like the gradients and normalised together:
+
+``T' = (T_u + T_d) >> T_SHIFT``, ``P' = (P_u + P_d) >> P_SHIFT``,
+``n = max(0, msb(T' | P') − 14)``, ``T_e = T' >> n``, ``P_e = P' >> n``.
+
+When ``λ·P_e ≥ T_e·2^L`` (λ is the larger weight) the cap rule is used.
+Otherwise ``y = G_T·P_e − G_P·T_e``, and the direction is +1 when ``y > D·P_e``,
+−1 when ``y < −D·P_e`` and 0 otherwise. The choice is made once per cluster
+and applies to both evaluations.
+
+Elasticity. In energy-efficiency mode the directions stand only while the
+cluster's throughput elasticity over the pair is below κ = KAPPA/64.
+Otherwise both ``d_f`` and ``d_r`` become +1, whatever the rule gave. With
+``a`` and ``z`` from step 1 of section 14.5.1, ``Σf = f_u + f_d`` and ``Δf =
+f_u − f_d``, the elasticity is below κ when
+
+``64·(a − z)·Σf < (a + z)·(KAPPA·Δf)``.
+
+A memory-bound cluster whose pair straddles its knee is elastic, so it never
+steps further below the knee. A step that overshot the knee is climbed back,
+and the flip halves the step, so the cluster settles with its − half at the
+knee. A compute-bound cluster climbs to its limit in this mode.
+
+Step-up gate. While the gate ``H`` of the pair tick is set (section 14.2), a
+``d_f`` of +1 becomes 0, in both modes and after the elasticity test. The
+cluster then keeps *k*, *h* and its base (section 14.5.4), and its filters
+still update. A ``d_f`` of −1 is not affected. The gate stops the climber from
+pushing against the limiter while the limiter holds the rail at its cap.
+
+14.5.4 Step size and base code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cluster keeps a step size *k* (CLIMB_STEP) and a last direction *h*
+(none, up or down). With ``k_min = max(1, STEP_MIN)`` and ``k_max =
+max(k_min, STEP_MAX)``, a kept cluster with ``d_f ≠ 0`` updates:
+
+======================================================  ====================
+Condition                                               New *k* before clamp
+======================================================  ====================
+*h* is not none and ``d_f ≠ h`` (a flip)                ``k >> 1``
+*h* is not none, ``d_f = h`` and ``d_r = d_f``          ``2·k``
+Otherwise                                               *k*
+======================================================  ====================
+
+The new *k* is clamped to [k_min, k_max], *h* takes ``d_f``, and the base
+moves by ``d_f·k·δ`` codes. A kept cluster with ``d_f = 0`` keeps *k*, *h*
+and its base. The step is therefore counted in units of δ.
+
+14.5.5 Pull-down and base clamp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At every pair-end computation every cluster, kept or not, takes
+
+``b ← max(F_LO, min(b + move, F_HI_c, C_c))``
+
+on the exact signed value, where move is 0 unless the cluster was kept and
+stepped. The pull-down uses only the ceilings, never the grant, so the
+climber's own − half cannot lower its base.
+
+When the new base is below ``b + move``, a limit and not the step decided it.
+The cluster's *k* then takes k_min and *h* takes none, after the update of
+section 14.5.4. This keeps a cluster that was pulled down from jumping back
+by its old step size at the next pair.
+
+14.5.6 References and discards
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pair-to-pair reference of a kept cluster takes ``M`` and the base ``b``
+with which the pair ran, and is valid unless a commit was made at the pair
+tick *E* that ended the pair. Any other outcome (left out, flagged, commit
+inside the pair) marks the reference invalid. A flagged or left-out cluster,
+and every cluster of a pair with a commit inside it, keeps its filters, and
+keeps *k* and *h* unless the pull-down of section 14.5.5 resets them.
+
+14.6 Timing
+-----------
+
+The computation is a fixed schedule that does not depend on the data or the
+mode. The table below gives the cycles relative to the pair tick *E*. A value
+written "at *t*" changes at the clock edge that ends cycle *t* and is seen
+from *t* + 1.
+
+===================================================  ===========================
+Action                                               Cycle
+===================================================  ===========================
+Last work and power additions of the ended half      *E* + 1 to *E* + 3
+F_LO, TOP, F_HI, C, H sampled, commit seen           *E* + 1
+Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 + 16c
+Gradients and step, cluster *c*                      *E* + 132 + 32c to *E* + 163 + 32c
+CLIMB_GT, CLIMB_GP, CLIMB_STEP, CLIMB_BASE of *c*    at *E* + 163 + 32c
+Requests, CLIMB_STATUS, CLIMB_PAIRS, PAIR_DISCARD,   at *E* + 388
+interrupt, pair event
+− requests at a mid tick *M*                         at *M*
+Idle request follows the grant                       at *t*, the cycle of the
+                                                     difference
+Start of cycle *R*: base, filters, steps, LFSR       at *R*
+===================================================  ===========================
+
+A read between *E* + 1 and *E* + 388 can see some clusters updated and others
+not. The epoch must be longer than 389 cycles (EPOCH_US × CYCLES_PER_US), so
+that every computation ends before the next epoch tick. A pair tick that meets
+a computation still in progress starts no new one.
+
+14.7 Registers
+--------------
+
+The climber's settings are in CLIMB_CFG0 to CLIMB_CFG3 and CLIMB_DEAD (section
+5.4). Their use is given in the table below.
+
+================  ==========  =====  ===============================================
+Field             Register    Reset  Use
+================  ==========  =====  ===============================================
+DELTA             CLIMB_CFG0  4      Perturbation δ in codes (0 acts as 1), and the
+                                     unit of the step size
+STEP_MIN          CLIMB_CFG0  1      Smallest step size, in units of δ (0 acts as 1)
+STEP_MAX          CLIMB_CFG0  8      Largest step size, in units of δ
+FILT_K            CLIMB_CFG0  2      Filter shift
+RAIL_SHIFT        CLIMB_CFG0  0      Shift of the rest of the rail's change
+KAPPA             CLIMB_CFG0  0x04   Elasticity bound, 1/64 units (1/16)
+SEED              CLIMB_CFG1  ACE1   LFSR seed, loaded at a start
+SETTLE_US         CLIMB_CFG1  5      Settle interval, µs (0 acts as 1)
+T_SHIFT           CLIMB_CFG2  0      Right shift of ΔT and of the pair throughput
+P_SHIFT           CLIMB_CFG2  0      Right shift of the power term and pair power
+PHASE_THR         CLIMB_CFG2  0x10   Band widening θ, 1/256 units
+DEAD_BAND         CLIMB_DEAD  0      Dead band D of the step rule, G_T units
+LAMBDA_SHIFT      CLIMB_CFG3  8      Binary point L of λ
+================  ==========  =====  ===============================================
+
+The status words are listed below. They are read-only.
+
+==================  ======================================================================
+Register            Fields
+==================  ======================================================================
+CLIMB_STATUS        [7:0] SIGN, the pattern of the present pair. [15:8] DISCARDED, the
+                    clusters whose last ended pair was discarded (flagged, or all eight
+                    for a commit inside the pair). [23:16] SKIPPED, clusters left out of
+                    the present pair so far. [24] PAIR_ACTIVE.
+CLIMB_PAIRS         [15:0] pairs ended while running, saturating
+CLIMB_STEP          [4c+3:4c] step size *k* of cluster *c*
+CLIMB_BASE0..1      base code ``b`` of cluster *c*, byte c&3 of word c>>2
+CLIMB_GT0..3        ``G_T``, [15:0] even cluster, [31:16] odd cluster
+CLIMB_GP0..3        ``G_P``, same layout
+PAIR_DISCARD        [15:0] pairs discarded, saturating
+==================  ======================================================================
+
+All read 0 after reset. CLIMB_PAIRS and PAIR_DISCARD count at *E* + 388 of a
+pair tick that ends a pair. PAIR_DISCARD counts a pair once when a commit was
+made inside it or at least one cluster was flagged. IRQ_STATUS.PAIR_DISCARD
+is set in the same cases, in the same cycle.
+
+A cluster left out of a pair is not a discard. DISCARDED is written at every
+*E* + 388 that ends a pair. SKIPPED is cleared when a pair starts and bits are
+set at the settle points, at the end of the settle-point cycle (or of the tick
+that ends a half without one).
+
+14.8 Events
+-----------
+
+The climber reports the events below through its event source (source 4). It
+reports at most one event per cycle, and the valid is high for one cycle.
+
+=================  ======================  ========  ============================================
+Code               When (valid in cycle)   Index     Data
+=================  ======================  ========  ============================================
+EV_CLIMB_START     *R* + 1                 MODE      SEED
+EV_PAIR_SKIP       *P* + 1, or *E* + 1     half      [7:0] clusters left out at this point,
+                   of a half without a     (0 +,     [15:8] those of them with a clock fault
+                   settle point            1 −)      (0 for a half without a settle point)
+EV_PHASE_CHANGE    *E* + 389               lowest    [7:0] flagged by the halves test,
+                                           flagged   [15:8] flagged by the pair-to-pair test
+EV_PAIR_DISCARD    *E* + 389               0         [7:0] 0xFF, [15:8] sign pattern of the pair
+=================  ======================  ========  ============================================
+
+EV_PAIR_SKIP is reported only when at least one cluster is left out at that
+point. EV_PAIR_DISCARD is reported for a pair with a commit inside it, and
+EV_PHASE_CHANGE for a pair with at least one flagged cluster. The two never
+meet, because a pair with a commit inside it is not tested.
+
+14.9 Meetings
+-------------
+
+The outcomes of events that meet are listed below.
+
+===================================================  ==================================================
+Meeting                                              Outcome
+===================================================  ==================================================
+Commit at a mid tick (inside the pair)               The pair runs to its end and is discarded for every
+                                                     cluster. Requests are unchanged.
+Commit at the pair tick that ends a pair             The pair is not discarded. Its computation uses the
+                                                     configuration loaded by the commit, including MODE.
+                                                     Its mean is not kept as a reference.
+Commit at a pair tick that enters a climbing mode    The climber starts at *E* + 1, and the first pair
+                                                     tick after that starts the first pair. If the
+                                                     next epoch is a − epoch, that is one epoch later.
+Commit at a mid tick that changes between the        The pair is discarded, and the next pair uses the
+climbing modes                                       new mode's rule. Filters and steps are kept.
+Commit that leaves the climbing modes                The climber stops at *E* + 1.
+Clock fault or busy clock at the settle point        The cluster is left out of the pair.
+Clock fault after the settle point                   The pair is kept for that cluster unless the other
+                                                     half's settle point leaves it out.
+Ceiling change during the computation                Seen at the next pair tick. The values of cycle
+                                                     *E* + 1 are used throughout.
+Headroom or ceiling state change during the          Seen at the next pair tick. The gate ``H`` of
+computation                                          cycle *E* + 1 is used throughout.
+Ceiling or clip cuts a half at its settle point      The cluster is left out of the pair.
+λ update at the pair tick                            Used (the limiter updates λ at *E* + 3).
+Disable, safe point or reset during the computation  Abandoned. Clusters already written keep their
+                                                     values. No count, interrupt or event.
+Proxy valid in the cycle of the settle point         Not in the window.
+Proxy valid in the cycle of the epoch tick           In the window of the ending half.
+Work tick at the settle point                        Loads the previous sample only.
+===================================================  ==================================================
+
+14.10 Settings
+--------------
+
+The step size doubles at most once per pair, from k_min. With the reset values
+(δ = 4, STEP_MIN 1, STEP_MAX 8) the base moves 4, 8, 16 and then 32 codes per
+pair, 316 codes in 12 pairs, so a climb from the safe code to the top of a
+table spanning 250 codes fits within 11 pairs even when the first pair is
+discarded. T_SHIFT and P_SHIFT must be chosen so that ``ΔT`` and the power
+term of one pair fit 16 bits at the plant's scale without falling to a few
+counts. The cap rule balances at λ = 2\ :sup:`L`·G_T / G_P, so LAMBDA_SHIFT
+must place that value inside LAMBDA_RANGE, where the limiter's integration
+reaches it within a few epochs.
+
+15 Log
+======
+
+The log keeps three records for firmware: how long each cluster and each rail
+has spent at each V/F point, how much energy each rail and each cluster has
+used, and a FIFO of events reported by the other units. It runs whether or not
+CTRL.EN is set. Firmware reads it through the log windows of section 5.6 and
+clears it through LOG_CLEAR.
+
+In this section cycle *K* is a cycle in which the timebase's µs tick is high,
+and a value named "in cycle *t*" is the value that the log sees in that cycle.
+The request cycle *T* of a read is the first access cycle of the APB transfer,
+and the answer cycle is the cycle with ``pready`` high.
+
+15.1 Residency
+--------------
+
+Each cluster has 32 residency counters, one per compute V/F entry, held in one
+single-port RAM of 256 words by 32 bits. The counter of cluster *c* and entry
+*i* is read at 0x800 + 4(32\ *c* + *i*). At each µs tick every cluster adds
+one to exactly one of its counters. The entry is the lowest compute entry
+whose FCODE is at least the cluster's acknowledged frequency code, or entry 31
+when there is none. The acknowledged codes and the compute table are those of
+the tick cycle *K*. Counters are 32 bits wide and wrap at 2\ :sup:`32`.
+
+The increments are made by read-modify-write in a window of 20 cycles, from
+*K* + 1 to *K* + 20. Slot *s* of the window is cycle *K* + 1 + *s*. The
+window holds 16 RAM accesses and four free slots, as the table below shows.
+Because CYCLES_PER_US is at least 20, one window always ends before the next
+begins.
+
+======  ==========================  ======  ==========================
+Slot    RAM access                  Slot    RAM access
+======  ==========================  ======  ==========================
+0       read, cluster 0             10      read, cluster 4
+1       read, cluster 1             11      read, cluster 5
+2       write, cluster 0            12      write, cluster 4
+3       write, cluster 1            13      write, cluster 5
+4       free                        14      free
+5       read, cluster 2             15      read, cluster 6
+6       read, cluster 3             16      read, cluster 7
+7       write, cluster 2            17      write, cluster 6
+8       write, cluster 3            18      write, cluster 7
+9       free                        19      free
+======  ==========================  ======  ==========================
+
+The write of cluster *c* is in slot 5⌊\ *c*/2⌋ + 2 + (*c* mod 2). A read of
+a residency counter is made in cycle *I*, the first cycle at or after *T* that
+is not a read or write slot of a window. Its answer cycle is *I* + 2, so the
+read has 2 to 6 wait states. It returns the counter as written by every write
+slot before *I*. A read therefore never meets a write of the same counter, and
+a read in the free slot 4 sees the new counts of clusters 0 and 1 but not yet
+those of clusters 2 to 7.
+
+15.2 Rail residency
+-------------------
+
+Each rail has 32 residency counters in flops, one per entry of its own V/F
+table. The counter of rail *r* and entry *i* is read at 0xC00 + 4(32\ *r* +
+*i*), with *r* = 0 for the compute rail and 1 for the uncore rail. At each µs
+tick each rail adds one to the counter of the lowest entry of its table whose
+VCODE + LL_GUARD of that rail is at least the rail's acknowledged voltage
+code, or entry 31 when there is none. The sum is taken on 9 bits, so it does
+not wrap. The acknowledged codes, the tables and LL_GUARD are those of the
+tick cycle *K*, and the counter changes at the edge that ends *K* + 1.
+Counters are 32 bits wide and wrap at 2\ :sup:`32`.
+
+A read has one wait state and returns the counter as it stands in cycle *T*,
+which includes every tick up to cycle *T* − 2.
+
+15.3 Energy
+-----------
+
+Ten accumulators of 48 bits add power once per sample. They are listed below.
+
+===  ======================  ============================================
+*k*  Accumulator             Added value
+===  ======================  ============================================
+0    Compute rail, measured  Compute rail power in each cycle with the
+                             telemetry power valid
+1    Uncore rail, measured   Uncore rail power in the same cycles
+2+c  Cluster *c*, estimated  Proxy estimate of cluster *c* in each cycle
+                             with that cluster's estimate valid
+===  ======================  ============================================
+
+The unit is the common power unit times one µs sample. Accumulators wrap at
+2\ :sup:`48`. The low word of accumulator *k* (bits 31:0) is read at 0xD00 +
+8\ *k* and the high word (bits 47:32 in bits 15:0, upper bits 0) at 0xD04 +
+8\ *k*. Both reads have one wait state.
+
+A low-word read returns the accumulator as it stands after every valid up to
+cycle *T* − 1, and stores bits 47:32 of that same value in the accumulator's
+own snapshot register. A high-word read returns that snapshot and changes
+nothing. Reading the low word and then the high word of one accumulator
+therefore gives one consistent 48-bit value, even when a carry crosses into
+the high word between the two reads. A high-word read with no low read of that
+accumulator since reset or the last energy clear returns 0. Each accumulator
+has its own snapshot, so reads of different accumulators may be interleaved.
+
+15.4 Event collector
+--------------------
+
+Each of the eight sources below presents at most one event per cycle. The
+collector holds one pending slot per source and writes at most one slot per
+cycle into the FIFO, the lowest source number first.
+
+======  ========  ==============
+Source  Unit      Codes
+======  ========  ==============
+0       regs      0x01 to 0x04
+1       telem     0x10 to 0x12
+2       proxy     0x20, 0x21
+3       limit     0x30, 0x31
+4       climb     0x40 to 0x43
+5       therm     0x50 to 0x53
+6       droop     0x60
+7       dvfs      0x70 to 0x76
+======  ========  ==============
+
+An event presented by source *s* in cycle *t* is handled by the first rule
+that applies:
+
+1. LOG_CFG.EVENT_MASK bit *s* is 0 in cycle *t*. The event is ignored.
+2. A LOG_CLEAR with the event bit acts in cycle *t*. The event is ignored.
+3. The FIFO holds 128 entries in cycle *t*. The event is dropped.
+4. Slot *s* holds an event that is not written in cycle *t*. The event is
+   dropped.
+5. Otherwise the event is stored in slot *s* at the end of cycle *t*, together
+   with the TIMESTAMP of cycle *t*.
+
+Mask bits 15:8 have no source. An ignored event is neither logged nor
+counted.
+
+In cycle *t* the lowest-numbered pending slot is written into the FIFO when
+the FIFO holds fewer than 128 entries, no event clear acts and no head refill
+(section 15.5) uses the RAM. The slot is free again from cycle *t* + 1, and
+the entry counts from the end of cycle *t*. An event presented in cycle *t* is
+written in cycle *t* + 1 at the earliest. Events from several sources in one
+cycle all enter their slots and reach the FIFO in source order over the
+following cycles. While the FIFO is full the slots keep their events, and they
+are written once pops make room.
+
+Each dropped event adds one to LOG_DROP at the end of its cycle, so several
+drops in one cycle add their number. LOG_DROP saturates at 0xFFFF and is
+cleared only by reset. In the cycle after a drop the log raises
+IRQ_STATUS.LOG_OVERFLOW, which is then set at the end of that cycle.
+
+15.5 Event FIFO
+---------------
+
+The FIFO holds 128 entries of 64 bits in one single-port RAM of 128 words. An
+entry has the format below.
+
+=======  ===========  ===============================================
+Bits     Field        Content
+=======  ===========  ===============================================
+63:32    TIMESTAMP    TIMESTAMP in the cycle the event was presented
+31:28    SOURCE       Source number (section 15.4)
+27:20    CODE         Event code
+19:16    INDEX        Cluster, rail or zone index of the event
+15:0     DATA         Event data
+=======  ===========  ===============================================
+
+The oldest entry is kept in a head register in front of the RAM. Firmware
+reads the low word (bits 31:0) at 0xE00 and the high word (bits 63:32) at
+0xE04. The entry count is read at 0xE08 in bits 7:0 (0 to 128). It counts
+entries in the FIFO, not events waiting in the slots. Each of these reads has
+one wait state and returns the FIFO as it stands in the request cycle *T*.
+
+A read of 0xE04 pops the entry at the end of its answer cycle *T* + 1, the
+edge that completes the transfer, provided that the FIFO held an entry in
+cycle *T*. Reads of 0xE00 do not pop, so the low word may be read any number
+of times before the high word.
+
+When the FIFO is empty in cycle *T*, both head words read 0, a read of 0xE04
+pops nothing, and no error is returned. No event code is 0, so a low word of 0
+marks an empty FIFO.
+
+A pop in cycle *t* with more than one entry reads the next entry from the RAM
+in that cycle (the head refill), so no event is written in cycle *t*. The next
+head is in place at the end of cycle *t* + 1, before the next APB request can
+arrive. A pop with one entry and a write in the same cycle leave one entry,
+the new one. A pop of a full FIFO makes room from cycle *t* + 1, so an event
+presented in cycle *t* is still dropped.
+
+15.6 Clear
+----------
+
+LOG_CLEAR reaches the log as a one-cycle pulse in the cycle after the write
+completes. Call that cycle *X*. Each bit acts alone, and bits written together
+act in the same cycle.
+
+===  =========  =======================================================
+Bit  Name       Effect in cycle *X*
+===  =========  =======================================================
+0    RESIDENCY  Every cluster and rail residency counter reads 0 from
+                cycle *X* + 1. A tick in cycle *X* or earlier is lost,
+                including the writes of its window that come after *X*.
+1    ENERGY     Every accumulator and snapshot is 0 from cycle *X* + 1.
+                A valid in cycle *X* or earlier is lost.
+2    EVENTS     The FIFO and every slot are emptied. Writes and events
+                of cycle *X* are discarded and not counted as drops.
+                LOG_DROP is kept.
+===  =========  =======================================================
+
+After a clear every counter and accumulator therefore holds exactly the ticks
+or samples of the cycles after *X*. A clear never meets an APB read of the
+log, because cycle *X* is the setup cycle of the next transfer at the
+earliest, so that its request cycle is *X* + 1 or later.
+
+15.7 Register access
+--------------------
+
+Every mapped log offset answers a read with read data and no error, with the
+wait states below.
+
+=======================  ===========================  ==============
+Offsets                  Content                      Wait states
+=======================  ===========================  ==============
+0x800 to 0xBFC           Residency                    2 to 6
+0xC00 to 0xCFC           Rail residency               1
+0xD00 to 0xD4C           Energy                       1
+0xE00, 0xE04             FIFO head                    1
+0xE08                    FIFO entry count             1
+0xD50 to 0xDFC           (unmapped)                   0, ``pslverr``
+0xE0C to 0xFFC           (unmapped)                   0, ``pslverr``
+=======================  ===========================  ==============
+
+A read of an unmapped log offset and every write to the windows complete with
+``pslverr``, read data 0, no wait state and no change of state. The log never
+needs the cut-off of section 3.1.
+
+15.8 Reset
+----------
+
+Reset empties the FIFO and the slots and sets every residency counter, rail
+residency counter, accumulator, snapshot and LOG_DROP to 0. The RAMs are not
+written at reset. A counter word that has not been written since reset or
+the last residency clear reads 0. The first µs tick after reset is counted.
+
+15.9 Meetings
+-------------
+
+The outcomes of requests that meet in one cycle are given below.
+
+=====================================================  ==========================================
+Meeting                                                Outcome
+=====================================================  ==========================================
+Residency read and a window write of the same          Never in one cycle. The read sees the
+counter                                                writes of earlier slots only.
+Rail residency read in the cycle before the            The value before the increment.
+increment edge
+Energy read in the cycle of a valid                    The value without that valid.
+Events of several sources in one cycle                 All stored, written in source order.
+Event from a source whose slot is written in the       Stored in the freed slot.
+same cycle
+Event arriving while the FIFO holds 128 entries        Dropped, also in the cycle of a pop.
+Pop of a FIFO with one entry and a write               The written entry becomes the head.
+Pop of a FIFO with more than one entry                 Head refill. No write in that cycle.
+Head read of an empty FIFO while an event is written   Reads 0 and pops nothing, also when the
+                                                       entry is in the FIFO by the answer cycle.
+Pop of an empty FIFO                                   Reads 0, nothing changes.
+Clear and a tick, valid or event in the same cycle     The clear wins (section 15.6).
+LOG_CLEAR and an APB read of the log                   Cannot meet.
+=====================================================  ==========================================
+
+16 Errors
 =========
 
 Every error has a defined response, listed below.
@@ -1245,4 +2685,14 @@ Clock acknowledge timeout                                 Cluster held at the hi
                                                           partial safe point if one is entered, interrupt
 Overcurrent alert                                         Overcurrent ceiling, throttle, interrupt, event
 Thermal trip                                              ``emergency_shutdown`` until reset, safe point
+Activity batch replaced before its round takes it         Newer batch kept, OVERRUN counted, interrupt,
+                                                          event
+Workload phase change inside a climber pair               That cluster's pair discarded, rail term dropped
+                                                          for all, PAIR_DISCARD, interrupt, event
+Clock transition in flight or clock fault at the settle   Cluster left out of the pair, event
+point
+Commit inside a climber pair                              Pair discarded for every cluster, interrupt, event
+Event FIFO full, or a source's pending slot occupied      Newest event dropped, LOG_DROP counted,
+                                                          LOG_OVERFLOW interrupt
+All sensors of a monitored zone stale                     Zone held at THERM_FLOOR until a fresh sample
 ========================================================  ==================================================
