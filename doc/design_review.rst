@@ -303,10 +303,13 @@ shown with a failing case. The fix is in the specification and the design.
        cluster climbs back and the flip halves its step. KAPPA resets to 4.
      - ``climb_effic_target``, ``climb_r6_effic_knee``.
    * - U6
-     - A commit at the pair tick that ends a pair left cluster 0 out of the
-       pair-end update while the other seven clusters were updated and nothing
-       was counted as discarded.
+     - A commit pulse in the cycle of the pair tick that ends a pair was taken
+       as a commit inside the pair, so the ended pair lost every measured
+       cluster with no discard counted. The register file raises the pulse one
+       cycle later, where the climber was right, so only a unit-level stimulus
+       reached it.
      - Medium
-     - (see the README for the state of this fix)
-     - ``climb_unit_commit_at_end``.
+     - A commit pulse in the pair-tick cycle or the cycle after it counts as a
+       commit at the end of the pair.
+     - ``climb_unit_commit_at_end``, ``climb_unit_random`` seed 4.
 
