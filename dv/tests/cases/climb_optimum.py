@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+# ============================================================================
+# climb_optimum.py : constrained throughput optimum of the climb scenarios
+# ============================================================================
+"""Write climb_optimum.tsv, the best summed throughput under each steady cap.
+
+The plant's steady state is solved from the same equations and constants as
+the SystemVerilog plant. Every V/F entry fixes the rail setpoint, and SLSQP
+then finds the cluster frequencies below that entry's fcode that maximize
+summed throughput at or under the cap. The best entry wins. The Lagrange
+multiplier of the cap, in ops/ns per W, is the marginal throughput per watt of
+the clusters that sit between their bounds at the optimum.
+"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy.optimize import minimize
+
+NUM_CLUSTERS = 8
+
+# Plant constants
+VCODE_BASE_V = 0.40
+VCODE_STEP_V = 0.004
+FCODE_STEP_GHZ = 0.010
+LOAD_LINE_OHM = 0.0002
+RTH_C_PER_W = 1.2
+V_FLOOR = 0.1
+MEMORY_KNEE_GHZ = 1.2
+
+# Testbench V/F table and arbiter settings of the climb tests
+VF_ENTRIES = 32
+VF_VCODE_BASE = 40
+VF_VCODE_STEP = 6
+VF_FCODE_BASE = 64
+VF_FCODE_STEP = 6
+LL_GUARD_C = 20
+SAFE_FCODE = 64
+
+CLUSTER_DEFAULT = {"ceff": 10.0, "opc": 1024.0, "mem": 1.0e6, "leak": 1.0, "kv": 3.0,
+                   "kt": 0.02}
+GLOBAL_DEFAULT = {"uncore_w": 5.0, "compute_base_w": 0.0, "ambient_c": 45.0}
+FIELDS = ("ceff", "opc", "mem", "leak", "kv", "kt")
+
+
+# ----------------------------------------------------------------------------
+# Scenario reader, with the plant's rules
+# ----------------------------------------------------------------------------
+def split_line(line):
+    line = line.split("#", 1)[0]
+    for ch in "=,\t\r\n":
+        line = line.replace(ch, " ")
+    return line.split()
+
+
+def read_scenario(path):
+    clusters = [dict(CLUSTER_DEFAULT) for _ in range(NUM_CLUSTERS)]
+    values = dict(GLOBAL_DEFAULT)
+    name = path.stem
+    phases = 0
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        words = split_line(raw)
+        if not words:
+            continue
+        first, rest = words[0], words[1:]
+        if first in ("cluster", "phase"):
+            if first == "phase":
+                phases += 1
+                continue
+            targets = range(NUM_CLUSTERS) if rest[0] == "all" else [int(rest[0])]
+            pairs = rest[1:]
+            for c in targets:
+                for key, text in zip(pairs[0::2], pairs[1::2]):
+                    if key == "kind":
+                        if text == "compute":
+                            clusters[c]["mem"] = 1.0e6
+                        elif text == "memory":
+                            clusters[c]["mem"] = MEMORY_KNEE_GHZ * clusters[c]["opc"]
+                    elif key in FIELDS:
+                        clusters[c][key] = float(text)
+                    else:
+                        sys.exit(f"{path}:{number}: unknown field {key}")
+        elif first == "name" and len(rest) == 1:
+            name = rest[0]
+        elif len(rest) == 1:
+            values[first] = float(rest[0])
+        else:
+            sys.exit(f"{path}:{number}: cannot read '{first}'")
+    return name, clusters, values, phases
+
+
+# ----------------------------------------------------------------------------
+# Plant steady state
+# ----------------------------------------------------------------------------
+def vcode_volts(code):
+    return VCODE_BASE_V + VCODE_STEP_V * code
+
+
+def vf_entry(i):
+    return VF_VCODE_BASE + VF_VCODE_STEP * i, VF_FCODE_BASE + VF_FCODE_STEP * i
+
+
+class Plant:
+    """Steady state of the eight clusters on the shared rail."""
+
+    def __init__(self, clusters, values):
+        self.values = values
+        for key in FIELDS:
+            setattr(self, key, np.array([cl[key] for cl in clusters]))
+
+    def power(self, volts, ghz, temps):
+        v = max(volts, V_FLOOR)
+        leakage = (self.leak * v * np.exp(self.kv * (v - 0.7))
+                   * np.exp(self.kt * (temps - 60.0)))
+        return self.ceff * v * v * ghz + leakage
+
+    # A fixed number of passes keeps the result smooth in the frequencies,
+    # which the optimizer's finite differences need
+    def operating_point(self, ghz, v_set):
+        ghz = np.asarray(ghz, dtype=float)
+        volts = v_set
+        temps = np.full(NUM_CLUSTERS, self.values["ambient_c"])
+        for _ in range(40):
+            powers = self.power(volts, ghz, temps)
+            rail = powers.sum() + self.values["compute_base_w"]
+            volts = v_set - LOAD_LINE_OHM * rail / max(volts, V_FLOOR)
+            temps = self.values["ambient_c"] + RTH_C_PER_W * powers
+        powers = self.power(volts, ghz, temps)
+        return volts, powers, powers.sum() + self.values["compute_base_w"]
+
+    def total_power(self, ghz, v_set):
+        return self.operating_point(ghz, v_set)[2] + self.values["uncore_w"]
+
+    def throughput(self, ghz):
+        return float(np.minimum(np.asarray(ghz) * self.opc, self.mem).sum())
+
+
+# ----------------------------------------------------------------------------
+# Optimum
+# ----------------------------------------------------------------------------
+# A cluster gains nothing above its memory knee, so its frequency is bounded
+# there and the objective becomes linear in the frequencies
+def optimize_entry(plant, cap_w, entry):
+    vcode, fcode = vf_entry(entry)
+    v_set = vcode_volts(vcode + LL_GUARD_C)
+    low = SAFE_FCODE * FCODE_STEP_GHZ
+    high = fcode * FCODE_STEP_GHZ
+    if high < low or plant.total_power(np.full(NUM_CLUSTERS, low), v_set) > cap_w:
+        return None
+    upper = np.clip(plant.mem / plant.opc, low, high)
+    bounds = list(zip([low] * NUM_CLUSTERS, upper))
+
+    result = minimize(lambda x: -float(x @ plant.opc) / 1000.0, 0.5 * (low + upper),
+                      method="SLSQP", bounds=bounds,
+                      constraints=[{"type": "ineq",
+                                    "fun": lambda x: cap_w - plant.total_power(x, v_set)}],
+                      options={"maxiter": 300, "ftol": 1e-12})
+    ghz = np.clip(result.x, low, upper)
+    # Step back until the cap holds, so that a slightly infeasible end point
+    # never counts
+    for _ in range(400):
+        if plant.total_power(ghz, v_set) <= cap_w:
+            break
+        ghz = np.maximum(low, ghz - 0.0001)
+    if plant.total_power(ghz, v_set) > cap_w:
+        return None
+    volts, _, rail = plant.operating_point(ghz, v_set)
+    return (plant.throughput(ghz), list(ghz), rail + plant.values["uncore_w"], volts,
+            multiplier(plant, ghz, v_set, low, upper))
+
+
+# Marginal throughput per watt of the free clusters. When every cluster sits
+# on a bound, the compute-bound ones at the entry's top give the bound.
+def multiplier(plant, ghz, v_set, low, upper, step=0.001):
+    base = plant.total_power(ghz, v_set)
+    ratios = []
+    free = [c for c in range(NUM_CLUSTERS) if low + step < ghz[c] < upper[c] - step]
+    if not free:
+        free = [c for c in range(NUM_CLUSTERS) if plant.mem[c] > ghz[c] * plant.opc[c] * 1.001]
+    for c in free:
+        moved = np.array(ghz)
+        moved[c] -= step
+        watts = (base - plant.total_power(moved, v_set)) / step
+        ratios.append(plant.opc[c] / watts)
+    return float(np.median(ratios)) if ratios else 0.0
+
+
+def optimum(clusters, values):
+    plant = Plant(clusters, values)
+    cap_w = values["cap_w"]
+    best = None
+    for entry in range(VF_ENTRIES):
+        vcode, fcode = vf_entry(entry)
+        if vcode + LL_GUARD_C > 255 or fcode < SAFE_FCODE:
+            continue
+        found = optimize_entry(plant, cap_w, entry)
+        if found and (best is None or found[0] > best[0]):
+            best = found
+    return best
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+def table_columns():
+    columns = ["scenario", "cap_w", "uncore_w", "compute_base_w", "ambient_c", "rth_c_per_w",
+               "load_line_ohm", "vf_vcode_base", "vf_vcode_step", "vf_fcode_base",
+               "vf_fcode_step", "ll_guard_c", "safe_fcode"]
+    for key in FIELDS:
+        columns += [f"{key}{c}" for c in range(NUM_CLUSTERS)]
+    columns += ["opt_tput", "opt_power_w", "opt_volts", "opt_lambda"]
+    columns += [f"opt_fcode{c}" for c in range(NUM_CLUSTERS)]
+    return columns
+
+
+def table_row(name, clusters, values, best):
+    value, ghz, power, volts, lagrange = best
+    row = [name, values["cap_w"], values["uncore_w"], values["compute_base_w"],
+           values["ambient_c"], RTH_C_PER_W, LOAD_LINE_OHM, VF_VCODE_BASE, VF_VCODE_STEP,
+           VF_FCODE_BASE, VF_FCODE_STEP, LL_GUARD_C, SAFE_FCODE]
+    for key in FIELDS:
+        row += [cl[key] for cl in clusters]
+    row += [round(value, 3), round(power, 3), round(volts, 5), round(lagrange, 3)]
+    row += [round(f / FCODE_STEP_GHZ, 2) for f in ghz]
+    return [f"{v:g}" if isinstance(v, float) else str(v) for v in row]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--cases", default=str(Path(__file__).resolve().parent))
+    parser.add_argument("--out", default=None)
+    args = parser.parse_args()
+
+    cases = Path(args.cases)
+    out = Path(args.out) if args.out else cases / "climb_optimum.tsv"
+    lines = ["# Generated by climb_optimum.py from the steady climb_*.scn scenarios; "
+             "do not edit", "\t".join(table_columns())]
+    for path in sorted(cases.glob("climb_*.scn")):
+        name, clusters, values, phases = read_scenario(path)
+        if phases or "cap_w" not in values or values.get("optimum", 1.0) == 0.0:
+            continue
+        best = optimum(clusters, values)
+        if best is None:
+            sys.exit(f"{path}: no operating point meets cap_w = {values['cap_w']}")
+        lines.append("\t".join(table_row(name, clusters, values, best)))
+        print(f"{name}: {best[0]:.1f} ops/ns at {best[2]:.1f} W, multiplier {best[4]:.2f}, "
+              f"{best[3]:.4f} V, codes {' '.join(f'{f / FCODE_STEP_GHZ:.1f}' for f in best[1])}")
+    out.write_text("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,14 @@
+// ============================================================================
+// tb_climb.f : climber unit testbench sources
+// ============================================================================
+// Paths are from the repository root.
+--timescale 1ns/1ps
++incdir+dv/model
++incdir+dv/tb
++incdir+dv/unit/climb
+// The whole design list, so that a new climber file needs no edit here
+-f rtl/lyr_pmc.f
+rtl/sva/lyr_climb_sva.sv
+dv/tb/lyr_regmap_pkg.sv
+dv/model/lyr_model_pkg.sv
+dv/unit/climb/tb_climb.sv

@@ -1,0 +1,775 @@
+// ============================================================================
+// tb_climb.sv : climber unit testbench on synthetic clusters
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_climb;
+  import lyr_pkg::*;
+  import lyr_model_pkg::*;
+
+  localparam real HALF_PERIOD_NS = 1.25;
+  localparam int CYCLES_PER_US = 100;
+  localparam int EPOCH_US = 10;
+  localparam int PROXY_OFFSET = 30;
+  localparam int UNIT_SAFE_FCODE = 16;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and status
+  // --------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     error_count;
+  string  test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD_NS) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic error(input string msg);
+    error_count++;
+    if (error_count <= 60) begin
+      $display("ERROR: %0t %s", $time, msg);
+    end
+  endtask
+
+  function automatic void note(input string msg);
+    $display("NOTE: %0t %s", $time, msg);
+  endfunction
+
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Links and design under test
+  // --------------------------------------------------------------------------
+  lyr_cfg_if cfg_bus ();
+  lyr_tick_if tick_bus ();
+  lyr_limit_if limit_bus ();
+  lyr_telem_if telem_bus ();
+  lyr_therm_if therm_bus ();
+  lyr_grant_if grant_bus ();
+  lyr_dvfs_if dvfs_bus ();
+  lyr_proxy_if proxy_bus ();
+  lyr_climb_if climb_bus ();
+  lyr_stat_if stat_bus ();
+  lyr_event_if event_bus ();
+
+  logic [NUM_CLUSTERS-1:0][WORK_W-1:0] work_count;
+
+  lyr_climb u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .work_count(work_count),
+      .cfg       (cfg_bus.climb),
+      .tick      (tick_bus.unit),
+      .limit     (limit_bus.climb),
+      .telem     (telem_bus.climb),
+      .therm     (therm_bus.climb),
+      .grant     (grant_bus.climb),
+      .dvfs      (dvfs_bus.climb),
+      .proxy     (proxy_bus.climb),
+      .climb     (climb_bus.climb),
+      .stat      (stat_bus.climb),
+      .events    (event_bus.climb)
+  );
+
+  // --------------------------------------------------------------------------
+  // Knobs
+  // --------------------------------------------------------------------------
+  int          opc          [NUM_CLUSTERS];
+  int          mem          [NUM_CLUSTERS];
+  int          weight       [NUM_CLUSTERS];
+  int          lock_min;
+  int          lock_max;
+  bit          fault_next   [NUM_CLUSTERS];
+  int          ceiling_value;
+  int          therm_value  [NUM_CLUSTERS];
+  bit          oc_value;
+  int          oc_code;
+  int          lambda_value;
+  int          headroom_value;
+  int          i_headroom_value;
+  bit          running_value;
+  bit          safe_value;
+  cfg_climb_t  staged_climb;
+  cfg_arb_t    staged_arb;
+  bit          commit_request;
+
+  // --------------------------------------------------------------------------
+  // Timebase and commit
+  // --------------------------------------------------------------------------
+  int cycle_in_us;
+  int us_in_epoch;
+
+  always @(posedge clk) begin
+    int  next_cycle;
+    bit  tick_next;
+    bit  epoch_next;
+    if (!rst_n) begin
+      cycle_in_us          <= 0;
+      us_in_epoch          <= 0;
+      tick_bus.us_tick     <= 1'b0;
+      tick_bus.epoch_tick  <= 1'b0;
+      tick_bus.pair_phase  <= 1'b0;
+      tick_bus.timestamp   <= '0;
+      cfg_bus.commit       <= 1'b0;
+    end else begin
+      next_cycle = (cycle_in_us == CYCLES_PER_US - 1) ? 0 : cycle_in_us + 1;
+      tick_next  = (next_cycle == CYCLES_PER_US - 1);
+      epoch_next = tick_next && (us_in_epoch + 1 == EPOCH_US);
+      cycle_in_us         <= next_cycle;
+      tick_bus.us_tick    <= tick_next;
+      tick_bus.epoch_tick <= epoch_next;
+      if (tick_next) begin
+        us_in_epoch        <= epoch_next ? 0 : us_in_epoch + 1;
+        tick_bus.timestamp <= tick_bus.timestamp + 1;
+      end
+      if (epoch_next) begin
+        tick_bus.pair_phase <= !tick_bus.pair_phase;
+      end
+      cfg_bus.commit <= epoch_next && commit_request;
+      if (cfg_bus.commit) begin
+        cfg_bus.climb_cfg <= staged_climb;
+        cfg_bus.arb_cfg   <= staged_arb;
+        commit_request = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Arbiter, clock channels, work counters and proxy
+  // --------------------------------------------------------------------------
+  int busy_left [NUM_CLUSTERS];
+  int target    [NUM_CLUSTERS];
+
+  function automatic int work_rate(input int c, input int code);
+    int rate;
+    rate = code * opc[c];
+    return (rate > mem[c]) ? mem[c] : rate;
+  endfunction
+
+  function automatic int grant_of(input int c);
+    int code;
+    code = int'(climb_bus.request[c]);
+    if (code > ceiling_value) code = ceiling_value;
+    if (code > therm_value[c]) code = therm_value[c];
+    if (oc_value && code > oc_code) code = oc_code;
+    if (code > int'(cfg_bus.arb_cfg.fmax[c])) code = int'(cfg_bus.arb_cfg.fmax[c]);
+    if (code < UNIT_SAFE_FCODE) code = UNIT_SAFE_FCODE;
+    return code;
+  endfunction
+
+  always @(posedge clk) begin
+    longint sum;
+    longint code;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      grant_bus.grant[c] <= fcode_t'(grant_of(c));
+      work_count[c]      <= work_count[c] + WORK_W'(work_rate(c, int'(dvfs_bus.fcode_ack[c])));
+      if (dvfs_bus.clk_fault[c]) begin
+        // held
+      end else if (busy_left[c] > 0) begin
+        busy_left[c]--;
+        if (busy_left[c] == 0) begin
+          dvfs_bus.fcode_ack[c] <= fcode_t'(target[c]);
+          dvfs_bus.clk_busy[c]  <= 1'b0;
+        end
+      end else if (grant_bus.grant[c] != dvfs_bus.fcode_ack[c] && dvfs_bus.running) begin
+        target[c]            = int'(grant_bus.grant[c]);
+        busy_left[c]         = lock_min + $urandom_range(lock_max - lock_min);
+        dvfs_bus.clk_busy[c] <= 1'b1;
+        if (fault_next[c]) begin
+          dvfs_bus.clk_fault[c] <= 1'b1;
+          fault_next[c] = 1'b0;
+        end
+      end
+    end
+
+    proxy_bus.rail_est_valid <= 1'b0;
+    proxy_bus.cluster_valid  <= '0;
+    if (cycle_in_us == PROXY_OFFSET) begin
+      sum = 500;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        code = longint'(dvfs_bus.fcode_ack[c]);
+        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(3);
+        if (code > PWR_MAX) code = PWR_MAX;
+        proxy_bus.cluster_pwr[c] <= pwr_t'(code);
+        sum += code;
+      end
+      proxy_bus.rail_est       <= pwr_t'((sum > PWR_MAX) ? PWR_MAX : sum);
+      proxy_bus.rail_est_valid <= 1'b1;
+      proxy_bus.cluster_valid  <= '1;
+    end
+
+    limit_bus.ceiling    <= fcode_t'(ceiling_value);
+    limit_bus.ceil_active <= (ceiling_value != 255);
+    limit_bus.lambda     <= lambda_t'(lambda_value);
+    limit_bus.headroom   <= headroom_t'(headroom_value);
+    limit_bus.i_headroom <= (SAMPLE_W+1)'(i_headroom_value);
+    telem_bus.oc_active  <= oc_value;
+    telem_bus.oc_ceiling <= fcode_t'(oc_code);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      therm_bus.ceiling[c] <= fcode_t'(therm_value[c]);
+    end
+    dvfs_bus.running     <= running_value;
+    dvfs_bus.safe_active <= safe_value;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model and scoreboard
+  // --------------------------------------------------------------------------
+  climb_model  model;
+  climb_inputs inputs;
+  bit          check_on;
+  int          mismatches;
+  int          kind_count [string];
+  int          pairs_seen;
+  int          irq_seen;
+  bit          event_due;
+  bit [7:0]    event_code;
+  bit [3:0]    event_index;
+  bit [15:0]   event_data;
+  event        pair_done;
+
+  task automatic mismatch(input string what, input longint seen, input longint expected);
+    mismatches++;
+    if (!kind_count.exists(what)) kind_count[what] = 0;
+    kind_count[what]++;
+    if (kind_count[what] <= 3) begin
+      error($sformatf("%s is %0d, model %0d", what, seen, expected));
+    end else begin
+      error_count++;
+    end
+  endtask
+
+  task automatic compare(input string what, input longint seen, input longint expected);
+    if (seen != expected) mismatch(what, seen, expected);
+  endtask
+
+  function automatic void sample_inputs();
+    int vcode [32];
+    int fcode [32];
+    inputs.us_tick     = tick_bus.us_tick;
+    inputs.epoch_tick  = tick_bus.epoch_tick;
+    inputs.pair_phase  = tick_bus.pair_phase;
+    inputs.enable      = cfg_bus.enable;
+    inputs.running     = dvfs_bus.running;
+    inputs.safe_active = dvfs_bus.safe_active;
+    inputs.commit      = cfg_bus.commit;
+    inputs.cfg.mode         = int'(cfg_bus.arb_cfg.mode);
+    inputs.cfg.delta        = int'(cfg_bus.climb_cfg.delta);
+    inputs.cfg.step_min     = int'(cfg_bus.climb_cfg.step_min);
+    inputs.cfg.step_max     = int'(cfg_bus.climb_cfg.step_max);
+    inputs.cfg.filt_k       = int'(cfg_bus.climb_cfg.filt_k);
+    inputs.cfg.rail_shift   = int'(cfg_bus.climb_cfg.rail_shift);
+    inputs.cfg.kappa        = int'(cfg_bus.climb_cfg.kappa);
+    inputs.cfg.seed         = int'(cfg_bus.climb_cfg.seed);
+    inputs.cfg.settle_us    = int'(cfg_bus.climb_cfg.settle_us);
+    inputs.cfg.t_shift      = int'(cfg_bus.climb_cfg.t_shift);
+    inputs.cfg.p_shift      = int'(cfg_bus.climb_cfg.p_shift);
+    inputs.cfg.phase_thr    = int'(cfg_bus.climb_cfg.phase_thr);
+    inputs.cfg.dead_band    = int'(cfg_bus.climb_cfg.dead_band);
+    inputs.cfg.lambda_shift = int'(cfg_bus.climb_cfg.lambda_shift);
+    for (int i = 0; i < VF_ENTRIES; i++) begin
+      vcode[i] = int'(cfg_bus.vf[RAIL_COMPUTE][i].vcode);
+      fcode[i] = int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode);
+    end
+    inputs.cfg.set_limits(vcode, fcode, int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]));
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      inputs.cfg.fmax[c]      = int'(cfg_bus.arb_cfg.fmax[c]);
+      inputs.work[c]          = work_count[c];
+      inputs.cluster_pwr[c]   = int'(proxy_bus.cluster_pwr[c]);
+      inputs.grant[c]         = int'(grant_bus.grant[c]);
+      inputs.fcode_ack[c]     = int'(dvfs_bus.fcode_ack[c]);
+      inputs.therm_ceiling[c] = int'(therm_bus.ceiling[c]);
+    end
+    inputs.rail_valid    = proxy_bus.rail_est_valid;
+    inputs.rail_est      = int'(proxy_bus.rail_est);
+    inputs.clk_busy      = dvfs_bus.clk_busy;
+    inputs.clk_fault     = dvfs_bus.clk_fault;
+    inputs.limit_ceiling = int'(limit_bus.ceiling);
+    inputs.ceil_active   = limit_bus.ceil_active;
+    inputs.headroom      = int'($signed(limit_bus.headroom));
+    inputs.i_headroom    = int'($signed(limit_bus.i_headroom));
+    inputs.oc_active     = telem_bus.oc_active;
+    inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
+    inputs.lambda        = int'(limit_bus.lambda);
+  endfunction
+
+  task automatic check_outputs();
+    event_t ev;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      compare($sformatf("cluster %0d request", c), climb_bus.request[c], model.request[c]);
+      compare($sformatf("cluster %0d base", c), climb_bus.base[c], model.base[c]);
+      compare($sformatf("cluster %0d step", c), climb_bus.step[c], model.step[c]);
+      compare($sformatf("cluster %0d G_T", c), $signed(climb_bus.grad_t_filt[c]), model.gt[c]);
+      compare($sformatf("cluster %0d G_P", c), $signed(climb_bus.grad_p_filt[c]), model.gp[c]);
+    end
+    compare("sign pattern", climb_bus.sign_pattern, model.sign);
+    compare("discard mask", climb_bus.discard_mask, model.discarded);
+    compare("skip mask", climb_bus.skip_mask, model.skipped);
+    compare("pair active", climb_bus.pair_active, model.pair_active);
+    compare("pair count", climb_bus.pair_count, model.pairs);
+    compare("discard count", stat_bus.pair_discard_count, model.discard_count);
+    ev = event_bus.ev_climb;
+    if (event_due) begin
+      compare("discard event valid", ev.valid, 1);
+      compare("discard event code", ev.code, event_code);
+      compare("discard event index", ev.index, event_index);
+      compare("discard event data", ev.data, event_data);
+    end else if (ev.valid && (ev.code == EV_PHASE_CHANGE || ev.code == EV_PAIR_DISCARD)) begin
+      mismatch("unexpected discard event", ev.code, 0);
+    end
+    if (stat_bus.irq_climb[IRQ_PAIR_DISCARD]) irq_seen++;
+  endtask
+
+  function automatic void expect_event(input int discards_before);
+    climb_pair_record record;
+    bit [7:0] flagged;
+    event_due = 1'b0;
+    if (model.discard_count == discards_before) return;
+    record    = model.records[$];
+    event_due = 1'b1;
+    if (record.commit_inside) begin
+      event_code  = EV_PAIR_DISCARD;
+      event_index = 4'h0;
+      event_data  = {record.sign, 8'hFF};
+    end else begin
+      flagged     = record.flagged_halves | record.flagged_pair;
+      event_code  = EV_PHASE_CHANGE;
+      event_index = 4'h0;
+      for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
+        if (flagged[c]) event_index = 4'(c);
+      end
+      event_data = {record.flagged_pair, record.flagged_halves};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int pairs_before;
+    int discards_before;
+    if (!rst_n) begin
+      model.reset();
+      event_due = 1'b0;
+      irq_seen  = 0;
+    end else begin
+      sample_inputs();
+      if (check_on) check_outputs();
+      pairs_before    = model.pairs;
+      discards_before = model.discard_count;
+      model.clock(inputs);
+      expect_event(discards_before);
+      if (model.pairs != pairs_before) begin
+        pairs_seen++;
+        if ($test$plusargs("TRACE_PAIRS")) begin
+          climb_pair_record record;
+          record = model.records[$];
+          $display("PAIR %0d flags %02h/%02h skip %02h commit %0b mode %0d lambda %0d",
+                   record.number, record.flagged_halves, record.flagged_pair, record.skipped,
+                   record.commit_inside, record.mode, record.lambda);
+          for (int c = 0; c < NUM_CLUSTERS; c++) begin
+            $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
+                     c, record.base_before[c], record.base_after[c], record.dir_filt[c],
+                     record.dir_raw[c], record.step[c], record.gt[c], record.gp[c],
+                     record.t_up[c], record.t_down[c]);
+          end
+        end
+        ->pair_done;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stimulus helpers
+  // --------------------------------------------------------------------------
+  function automatic cfg_climb_t default_climb();
+    cfg_climb_t value;
+    value.delta        = 4'd4;
+    value.seed         = 16'hACE1;
+    value.settle_us    = 10'd5;
+    value.t_shift      = 6'd4;
+    value.p_shift      = 6'd0;
+    value.rail_shift   = 4'd0;
+    value.filt_k       = 3'd2;
+    value.dead_band    = 16'd0;
+    value.kappa        = 8'h04;
+    value.phase_thr    = 8'h10;
+    value.step_min     = 4'd1;
+    value.step_max     = 4'd8;
+    value.lambda_shift = 4'd8;
+    return value;
+  endfunction
+
+  function automatic cfg_arb_t default_arb(input mode_e mode);
+    cfg_arb_t value;
+    value.mode       = mode;
+    value.fmax       = '1;
+    value.fixed      = '0;
+    value.ll_guard   = '0;
+    value.uncore_sel = '0;
+    value.ll_guard[RAIL_COMPUTE] = 8'd20;
+    return value;
+  endfunction
+
+  // Lands at the next epoch tick
+  task automatic commit(input cfg_climb_t climb, input cfg_arb_t arb);
+    staged_climb   = climb;
+    staged_arb     = arb;
+    commit_request = 1'b1;
+    do @(posedge clk); while (commit_request);
+    if ($test$plusargs("TRACE_PAIRS")) begin
+      note($sformatf("commit at a %s tick: mode %0d kappa %0d rail_shift %0d phase_thr %0d",
+                     tick_bus.pair_phase ? "mid" : "pair", arb.mode, climb.kappa,
+                     climb.rail_shift, climb.phase_thr));
+    end
+  endtask
+
+  task automatic wait_epoch_kind(input bit mid);
+    do @(posedge clk); while (!(tick_bus.epoch_tick && tick_bus.pair_phase == mid));
+  endtask
+
+  task automatic wait_pairs(input int count);
+    repeat (count) @(pair_done);
+  endtask
+
+  task automatic set_cluster(input int c, input int ops, input int ceiling, input int power);
+    opc[c]    = ops;
+    mem[c]    = ceiling;
+    weight[c] = power;
+  endtask
+
+  task automatic reset_unit();
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic start(input mode_e mode);
+    vf_table_t table_value;
+    for (int i = 0; i < VF_ENTRIES; i++) begin
+      table_value[i].vcode = VCODE_W'(40 + 6 * i);
+      table_value[i].fcode = FCODE_W'(64 + 6 * i);
+    end
+    cfg_bus.vf[RAIL_COMPUTE] = table_value;
+    cfg_bus.vf[RAIL_UNCORE]  = table_value;
+    cfg_bus.enable           = 1'b1;
+    running_value            = 1'b1;
+    check_on                 = 1'b1;
+    commit(default_climb(), default_arb(mode));
+  endtask
+
+  task automatic check_after_reset();
+    compare("request after reset", climb_bus.request[0], model.request[0]);
+    compare("base after reset", climb_bus.base[0], 0);
+    compare("pair count after reset", climb_bus.pair_count, 0);
+    compare("pair active after reset", climb_bus.pair_active, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_cap();
+    start(MODE_CLIMB);
+    lambda_value = 3000;
+    wait_pairs(20);
+    ceiling_value = 150;
+    wait_pairs(4);
+    ceiling_value = 255;
+    therm_value[2] = 120;
+    oc_value = 1'b1;
+    oc_code  = 180;
+    wait_pairs(6);
+    oc_value = 1'b0;
+    therm_value[2] = 255;
+    wait_pairs(10);
+  endtask
+
+  task automatic test_effic();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1200 + 60 * c, 16 + c);
+    start(MODE_EFFIC);
+    lambda_value = 0;
+    wait_pairs(24);
+    lambda_value = 60000;
+    wait_pairs(8);
+  endtask
+
+  task automatic test_commits();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    start(MODE_CLIMB);
+    lambda_value = 2000;
+    wait_pairs(4);
+    climb = default_climb();
+    arb   = default_arb(MODE_CLIMB);
+    for (int n = 0; n < 14; n++) begin
+      climb.seed      = 16'($urandom);
+      climb.dead_band = 16'($urandom_range(40));
+      climb.filt_k    = 3'($urandom_range(3));
+      climb.delta     = 4'($urandom_range(6));
+      climb.step_min  = 4'($urandom_range(2));
+      climb.step_max  = 4'($urandom_range(8));
+      climb.settle_us = 10'($urandom_range(1, 4));
+      arb.mode        = mode_e'($urandom_range(3));
+      arb.fmax[$urandom_range(7)] = fcode_t'(100 + $urandom_range(155));
+      if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
+      commit(climb, arb);
+
+      // Fixed and thermal-only modes end no pairs
+      if (arb.mode == MODE_CLIMB || arb.mode == MODE_EFFIC) begin
+        wait_pairs(1 + $urandom_range(2));
+      end else begin
+        repeat (2 + $urandom_range(2)) wait_epoch_kind(1'b0);
+      end
+    end
+    arb.mode = MODE_CLIMB;
+    commit(climb, arb);
+    wait_pairs(4);
+  endtask
+
+  task automatic test_left_out();
+    start(MODE_CLIMB);
+    lambda_value = 2500;
+    lock_max = 500;
+    wait_pairs(10);
+    fault_next[5] = 1'b1;
+    wait_pairs(6);
+    dvfs_bus.clk_fault[5] <= 1'b0;
+    busy_left[5] = 0;
+    dvfs_bus.clk_busy[5] <= 1'b0;
+    lock_min = 350;
+    lock_max = 1200;
+    wait_pairs(10);
+  endtask
+
+  task automatic test_phase();
+    start(MODE_CLIMB);
+    lambda_value = 2500;
+    wait_pairs(6);
+    for (int n = 0; n < 12; n++) begin
+      int c;
+      wait_epoch_kind(1'b0);
+      wait_cycles(($urandom_range(2 * EPOCH_US - 1)) * CYCLES_PER_US + $urandom_range(99));
+      c = $urandom_range(7);
+      set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
+      wait_pairs(1 + $urandom_range(1));
+    end
+  endtask
+
+  // Gradients past 16 bits, work counters that wrap within a half
+  task automatic test_saturate();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      set_cluster(c, 60 + 8 * c, 1_000_000, 400);
+      work_count[c] = 32'hFFFF_0000 - 32'(c * 4000);
+    end
+    start(MODE_CLIMB);
+    climb         = default_climb();
+    climb.t_shift = 6'd0;
+    climb.p_shift = 6'd0;
+    commit(climb, default_arb(MODE_CLIMB));
+    lambda_value = 65535;
+    wait_pairs(12);
+    climb.phase_thr = 8'hFF;
+    commit(climb, default_arb(MODE_EFFIC));
+    wait_pairs(10);
+  endtask
+
+  // Commits that land on the pair tick ending a pair, one field at a time
+  task automatic test_commit_at_end();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    string      field;
+    if (!$value$plusargs("FIELD=%s", field)) field = "all";
+    start(MODE_EFFIC);
+    lambda_value = 47675;
+    climb = default_climb();
+    arb   = default_arb(MODE_EFFIC);
+    wait_pairs(4);
+    for (int n = 0; n < 6; n++) begin
+      if (field == "kappa" || field == "all") climb.kappa = 8'(20 + 9 * n);
+      if (field == "rail" || field == "all") climb.rail_shift = 4'(n % 4);
+      if (field == "phase" || field == "all") climb.phase_thr = 8'(16 + 7 * n);
+      if (field == "seed" || field == "all") climb.seed = 16'(16'h1234 + n);
+      if (field == "mode") arb.mode = (n % 2) ? MODE_CLIMB : MODE_EFFIC;
+      wait_epoch_kind(1'b1);
+      commit(climb, arb);
+      wait_pairs(2);
+    end
+  endtask
+
+  task automatic test_random();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    int         steps;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), 4 + $urandom_range(30));
+      work_count[c] = $urandom;
+    end
+    start($urandom_range(1) ? MODE_CLIMB : MODE_EFFIC);
+    lambda_value = $urandom_range(8000);
+    climb = default_climb();
+    arb   = default_arb(MODE_CLIMB);
+    steps = 16 + $urandom_range(8);
+    for (int n = 0; n < steps; n++) begin
+      int choice;
+      choice = $urandom_range(9);
+      if ($test$plusargs("TRACE_PAIRS")) note($sformatf("random step %0d: choice %0d", n, choice));
+      case (choice)
+        0: begin
+          lambda_value     = $urandom_range(65535);
+          headroom_value   = int'($urandom_range(4000)) - 1000;
+          i_headroom_value = int'($urandom_range(400)) - 100;
+        end
+        1: ceiling_value = $urandom_range(3) == 0 ? 255 : 64 + $urandom_range(190);
+        2: therm_value[$urandom_range(7)] = $urandom_range(1) ? 255 : 64 + $urandom_range(190);
+        3: begin
+          oc_value = !oc_value;
+          oc_code  = 64 + $urandom_range(190);
+        end
+        4: fault_next[$urandom_range(7)] = 1'b1;
+        5: begin
+          climb.seed      = 16'($urandom);
+          climb.rail_shift = 4'($urandom_range(4));
+          climb.phase_thr = 8'($urandom_range(64));
+          climb.kappa     = 8'($urandom_range(80));
+          arb.mode        = mode_e'($urandom_range(1, 2));
+          if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
+          commit(climb, arb);
+        end
+        6: begin
+          wait_cycles($urandom_range(3000));
+          if ($urandom_range(1)) running_value = 1'b0;
+          else safe_value = 1'b1;
+          wait_cycles($urandom_range(2500));
+          running_value = 1'b1;
+          safe_value    = 1'b0;
+        end
+        7: begin
+          wait_cycles($urandom_range(3000));
+          cfg_bus.enable = 1'b0;
+          wait_cycles($urandom_range(300));
+          cfg_bus.enable = 1'b1;
+        end
+        8: begin
+          wait_epoch_kind(1'b0);
+          wait_cycles($urandom_range(400));
+          reset_unit();
+          check_after_reset();
+        end
+        default: begin
+          int c;
+          c = $urandom_range(7);
+          set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
+        end
+      endcase
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (dvfs_bus.clk_fault[c] && $urandom_range(2) == 0) begin
+          dvfs_bus.clk_fault[c] <= 1'b0;
+          dvfs_bus.clk_busy[c]  <= 1'b0;
+          busy_left[c] = 0;
+        end
+      end
+      wait_pairs(1 + $urandom_range(1));
+    end
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "climb_unit_cap":      test_cap();
+      "climb_unit_effic":    test_effic();
+      "climb_unit_commits":  test_commits();
+      "climb_unit_left_out": test_left_out();
+      "climb_unit_phase":    test_phase();
+      "climb_unit_saturate": test_saturate();
+      "climb_unit_random":   test_random();
+      "climb_unit_commit_at_end": test_commit_at_end();
+      default: error($sformatf("unknown test '%s'", name));
+    endcase
+  endtask
+
+  task automatic finish_test(input int min_pairs);
+    if (pairs_seen < min_pairs) begin
+      error($sformatf("only %0d pairs ended", pairs_seen));
+    end
+    if (irq_seen != model.irq_count) begin
+      error($sformatf("%0d discard interrupts, model %0d", irq_seen, model.irq_count));
+    end
+    note($sformatf("%0d pairs, %0d discards, %0d settle points, %0d mismatches", pairs_seen,
+                   model.discard_count, model.settle_points, mismatches));
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", error_count);
+    end
+    $finish;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Start
+  // --------------------------------------------------------------------------
+  initial begin
+    int max_cycles;
+    model          = new();
+    inputs         = new();
+    cycle          = 0;
+    error_count    = 0;
+    mismatches     = 0;
+    pairs_seen     = 0;
+    irq_seen       = 0;
+    check_on       = 1'b0;
+    event_due      = 1'b0;
+    commit_request = 1'b0;
+    rst_n          = 1'b0;
+    lock_min       = 20;
+    lock_max       = 200;
+    ceiling_value  = 255;
+    oc_value       = 1'b0;
+    oc_code        = 255;
+    lambda_value   = 0;
+    headroom_value = 1000;
+    i_headroom_value = 100;
+    running_value  = 1'b0;
+    safe_value     = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      set_cluster(c, 4 + c % 4, (c % 3 == 0) ? 700 : 1_000_000, 10 + 2 * c);
+      therm_value[c] = 255;
+      fault_next[c]  = 1'b0;
+      busy_left[c]   = 0;
+      target[c]      = UNIT_SAFE_FCODE;
+      work_count[c]  = '0;
+    end
+    cfg_bus.enable      = 1'b0;
+    cfg_bus.safe_req    = 1'b0;
+    cfg_bus.fault_clear = 1'b0;
+    cfg_bus.climb_cfg   = default_climb();
+    cfg_bus.arb_cfg     = default_arb(MODE_FIXED);
+    dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
+    dvfs_bus.clk_busy   = '0;
+    dvfs_bus.clk_fault  = '0;
+    grant_bus.grant     = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "climb_unit_cap";
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fork
+      begin
+        run_test(test_name);
+        finish_test(8);
+      end
+      begin
+        wait_cycles(max_cycles);
+        $display("TEST FAILED (watchdog)");
+        $finish;
+      end
+    join_any
+  end
+
+endmodule
