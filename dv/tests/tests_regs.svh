@@ -265,10 +265,7 @@ task automatic test_reg_reset_values();
   if (irq !== 1'b0 || emergency_shutdown !== 1'b0) begin
     error($sformatf("irq %b, emergency_shutdown %b after reset", irq, emergency_shutdown));
   end
-  // The droop unit answers the plant's margins, which are low before the
-  // rails settle, so stretch and throttle are left out once it is built
-  if (freq_req !== '0 || reg_cmd_valid !== '0 ||
-      (!unit_present(UNITS_DROOP) && (stretch_req !== '0 || throttle_level !== '0))) begin
+  if (freq_req !== '0 || reg_cmd_valid !== '0 || stretch_req !== '0 || throttle_level !== '0) begin
     error("a cluster or rail output is not idle after reset");
   end
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
