@@ -139,14 +139,17 @@ synth-run:
 	  --table $(CENSUS_TABLE) --units $(CENSUS_UNITS) --out $(SYNTH_DIR)/census.rpt
 
 # ----------------------------------------------------------------------------
-# Coverage: Verilator line, branch and expression counts over the regression
+# Coverage: Verilator line, branch and cover-point counts over the regression
 # ----------------------------------------------------------------------------
 COV_DIR      = $(BUILD)/cov
-COV_TIMEOUT ?= 1800
-# Built at -O0 with split output, because -O1 spends over ten minutes on the
-# three largest C++ files while -O0 builds in about two and a half.
-COV_FLAGS   ?= --binary --timing --assert -Wno-fatal --coverage-line --coverage-expr \
-               -O0 -CFLAGS -O0 --output-split 20000 -j $(JOBS)
+COV_TIMEOUT ?= 900
+# Verilator itself runs at -O0, which changes no coverage point and saves a
+# minute per build. The C++ compiler runs at -O1, which runs the rows about
+# three times faster than -O0; the script keeps the testbench's largest files
+# at -O0, because they alone take over nine minutes at -O1.
+COV_FLAGS   ?= --main --exe --timing --assert -Wno-fatal --coverage-line --coverage-expr \
+               --coverage-user -O0 --output-split 20000
+COV_CXX_OPT ?= -O1
 
 .PHONY: coverage-run
 coverage-run:
@@ -154,4 +157,4 @@ coverage-run:
 	$(call REQUIRE_TOOL,verilator_coverage)
 	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST),--list $(l)) --build $(COV_DIR) --jobs $(JOBS) \
 	  --timeout $(COV_TIMEOUT) --verilator $(VERILATOR) --coverage-tool verilator_coverage \
-	  --build-flags "$(COV_FLAGS)"
+	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --rtl-list $(RTL_F)
