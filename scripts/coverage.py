@@ -1,32 +1,39 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage.py : line and branch coverage over the regression list
+# coverage.py : RTL line, branch and cover-point coverage
 # ============================================================================
-"""Build each testbench once with coverage, run every regression row and
-report line, branch and expression coverage per RTL file.
-
-A testbench `tb` builds from dv/tb.f and `tb_X` from dv/unit/X/tb_X.f. Only
-rtl/ files count, and rtl/sva/ is left out. A row that fails, times out or
-writes no coverage file fails the run after the report is printed.
-"""
+"""Line, branch and cover-point coverage of the RTL over the regression lists."""
 
 import argparse
 import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.M)
-FAIL_TEXT = re.compile(r"TEST FAILED|^%(Error|Fatal)|Assertion failed", re.M)
+FAIL_TEXT = re.compile(
+    r"TEST FAILED|^\s*(ERROR|FATAL|%Error|%Fatal)\b|\$error|assertion failed|Assertion failed",
+    re.M)
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+COVER_STATEMENT = re.compile(r"(?:\b(?P<label>\w+)\s*:\s*)?(?P<keyword>\bcover\s+property\b)")
+
+KINDS = ("line", "branch", "expr")
+GATED = ("line", "branch")
+
+# Only the RTL is instrumented. The checkers keep their cover properties,
+# which the tool records even where line coverage is off.
+UNCOVERED_SOURCES = ("dv/*", "rtl/sva/*", "rtl/macro_models/*")
 
 
 # ----------------------------------------------------------------------------
-# Regression list
+# Inputs
 # ----------------------------------------------------------------------------
 def parse_list(path):
     rows = []
@@ -35,11 +42,39 @@ def parse_list(path):
         if not line:
             continue
         words = line.split()
-        if len(words) < 3 or not words[2].isdigit():
-            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [flags]'")
+        flags = words[3:]
+        if len(words) < 3 or not words[2].isdigit() or any(
+                flag not in ("xfail", "+RANDSTATE") for flag in flags):
+            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail] [+RANDSTATE]'")
         rows.append({"top": words[0], "test": words[1], "seed": words[2],
-                     "xfail": "xfail" in words[3:]})
+                     "xfail": "xfail" in flags})
     return rows
+
+
+def parse_waivers(path):
+    """Rows of file, line, point, source text or label, reason."""
+    waivers = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        where = f"{path}:{number}"
+        if len(fields) != 5 or not all(field.strip() for field in fields):
+            sys.exit(f"{where}: expected five tab-separated fields")
+        name, line, point, text, reason = (field.strip() for field in fields)
+        kind, _, comment = point.partition(":")
+        if kind in ("cover", "file"):
+            if line != "-":
+                sys.exit(f"{where}: a {kind} row takes '-' for its line")
+        elif kind in KINDS and line.isdigit():
+            line = int(line)
+        else:
+            sys.exit(f"{where}: point must be line, branch or expr (with an optional "
+                     f":comment) at a line number, or cover or file at '-'")
+        waivers.append({"where": where, "file": name, "line": line, "kind": kind,
+                        "comment": comment, "text": text, "reason": reason,
+                        "points": 0, "hit": 0, "moved": None})
+    return waivers
 
 
 def filelist_for(top):
@@ -49,195 +84,430 @@ def filelist_for(top):
     return f"dv/unit/{unit}/tb_{unit}.f"
 
 
+def rtl_modules(filelist):
+    """RTL files of the file list that define a module."""
+    names = []
+    for raw in Path(filelist).read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if line.endswith(".sv") and re.search(r"^\s*module\b", Path(line).read_text(), re.M):
+            names.append(line)
+    return names
+
+
+def cover_statements(root):
+    """{(file, label): line} for every cover property under rtl/sva."""
+    found = {}
+    for path in sorted((root / "rtl" / "sva").glob("*.sv")):
+        text = path.read_text()
+        for match in COVER_STATEMENT.finditer(text):
+            line = text.count("\n", 0, match.start("keyword")) + 1
+            found[(path.relative_to(root).as_posix(), match.group("label") or "cover")] = line
+    return found
+
+
 # ----------------------------------------------------------------------------
-# Build and run
+# Build
 # ----------------------------------------------------------------------------
-def build(top, args, out):
+def write_config(out):
+    config = out / "coverage.vlt"
+    config.write_text("`verilator_config\n" + "".join(
+        f'coverage_off -file "{pattern}"\n' for pattern in UNCOVERED_SOURCES))
+    return config
+
+
+def build(top, args, out, config):
     obj = out / top / "obj"
-    command = shlex.split(args.verilator) + shlex.split(args.build_flags) + [
-        "-Mdir", str(obj), "-f", filelist_for(top), "--top-module", top]
+    if obj.exists():
+        shutil.rmtree(obj)
+    obj.mkdir(parents=True)
     log = out / top / "build.log"
-    obj.mkdir(parents=True, exist_ok=True)
+    prefix = f"V{top}"
+    command = shlex.split(args.verilator) + shlex.split(args.build_flags) + [
+        str(config), "-Mdir", str(obj), "-f", filelist_for(top), "--top-module", top]
     with log.open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode:
+            return top, False
+
+        # The testbench module's own files hold its test process as one coroutine
+        # of several megabytes, which takes four to nine minutes to compile at
+        # -O1. They are compiled without optimisation, against the unoptimised
+        # precompiled header.
+        unoptimised = sorted(path.with_suffix(".o").name
+                             for path in obj.glob(f"{prefix}_{top}__[0-9]*.cpp")
+                             if not path.stem.endswith("__Slow"))
+        rules = [f"include {prefix}.mk", f"OPT_FAST   = {args.cxx_opt}", "OPT_SLOW   =",
+                 f"OPT_GLOBAL = {args.cxx_opt}"]
+        if unoptimised:
+            names = " ".join(unoptimised)
+            rules += [f"{names}: OPT_FAST = $(OPT_SLOW)",
+                      f"{names}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                      f"{names}: {prefix}__pch.h.slow.gch"]
+        (obj / "coverage.mk").write_text("\n".join(rules) + "\n")
+        command = ["make", "-C", str(obj), "-f", "coverage.mk", "-j", str(args.jobs), prefix]
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
         status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-    binary = obj / f"V{top}"
-    return top, status == 0 and binary.is_file()
+    return top, status == 0 and (obj / prefix).is_file()
+
+
+# ----------------------------------------------------------------------------
+# Rows
+# ----------------------------------------------------------------------------
+def row_name(row):
+    return f"{row['top']} {row['test']} {row['seed']}"
 
 
 def run_row(row, out, timeout):
     run_dir = out / row["top"] / "runs" / f"{row['test']}.{row['seed']}"
     run_dir.mkdir(parents=True, exist_ok=True)
     data = run_dir / "coverage.dat"
-    if data.exists():
-        data.unlink()
+    data.unlink(missing_ok=True)
     binary = (out / row["top"] / "obj" / f"V{row['top']}").resolve()
     command = [str(binary), f"+TEST={row['test']}", f"+verilator+seed+{row['seed']}",
                f"+verilator+coverage+file+{data}"]
     start = time.time()
     try:
-        result = subprocess.run(command, cwd=Path.cwd(), capture_output=True, text=True,
+        result = subprocess.run(command, capture_output=True, text=True, errors="replace",
                                 timeout=timeout)
         text = result.stdout + result.stderr
         status = result.returncode
     except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace") if isinstance(
-            expired.stdout, bytes) else (expired.stdout or "")
-        text += "\ncoverage run: timeout\n"
-        status = -1
+        text = expired.stdout or ""
+        text = text.decode(errors="replace") if isinstance(text, bytes) else text
+        text += "\ncoverage: timeout\n"
+        status = None
     (run_dir / "log").write_text(text)
     passed = status == 0 and PASS_LINE.search(text) and not FAIL_TEXT.search(text)
-    if row["xfail"]:
-        passed = not passed
+    if status is None:
+        row["result"] = "TIMEOUT"
+    elif row["xfail"]:
+        row["result"] = "XPASS" if passed else "KNOWN-FAIL"
+    else:
+        row["result"] = "PASS" if passed else "FAIL"
     row["seconds"] = time.time() - start
-    row["passed"] = bool(passed)
     row["data"] = data if data.is_file() else None
     return row
 
 
+def previous_seconds(path):
+    seconds = {}
+    if path.is_file():
+        for raw in path.read_text().splitlines()[1:]:
+            fields = raw.split("\t")
+            if len(fields) >= 3:
+                seconds[fields[0]] = float(fields[2])
+    return seconds
+
+
 # ----------------------------------------------------------------------------
-# Coverage points
+# Coverage database
 # ----------------------------------------------------------------------------
 def read_points(path):
-    """Return {(file, line, column, type, comment): count} summed over instances."""
+    """{(file, line, column, type, comment): count}, summed over instances."""
     points = defaultdict(int)
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for raw in Path(path).read_text(errors="replace").splitlines():
-        match = pattern.match(raw)
-        if not match:
+    unparsed = []
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if raw.startswith("#") or not raw.strip():
             continue
+        match = POINT_LINE.match(raw)
         fields = {}
-        for item in match.group(1).split("\x01"):
-            if "\x02" in item:
-                key, value = item.split("\x02", 1)
-                fields[key] = value
-        key = (fields.get("f", ""), int(fields.get("l", "0") or 0), fields.get("n", ""),
-               fields.get("t", ""), fields.get("o", ""))
+        if match:
+            for item in match.group(1).split("\x01"):
+                key, separator, value = item.partition("\x02")
+                if separator:
+                    fields[key] = value
+        if not match or not fields.get("f") or not fields.get("l", "").isdigit() or \
+                not fields.get("t"):
+            unparsed.append(f"{path}:{number}: {raw[:120]!r}")
+            continue
+        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
+               fields.get("o", ""))
         points[key] += int(match.group(2))
-    return points
+    return points, unparsed
 
 
-def classify(kind):
-    return kind if kind in ("line", "branch", "expr") else None
+def relative_name(name, root):
+    path = Path(name)
+    if not path.is_absolute():
+        return path.as_posix()
+    try:
+        return path.resolve().relative_to(root).as_posix()
+    except ValueError:
+        return None
 
 
-def summarize(points, root):
-    table = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+def counted(name):
+    return name is not None and name.startswith("rtl/") and not name.startswith(
+        ("rtl/sva/", "rtl/macro_models/"))
+
+
+def place_waivers(waivers, root, problems):
+    """Check each row's source text at its line; follow a line that moved."""
+    for waiver in waivers:
+        if waiver["kind"] in ("cover", "file"):
+            continue
+        path = root / waiver["file"]
+        if not path.is_file():
+            problems.append(f"{waiver['where']}: {waiver['file']} is gone")
+            waiver["line"] = None
+            continue
+        lines = path.read_text().splitlines()
+        line = waiver["line"]
+        if line <= len(lines) and waiver["text"] in lines[line - 1]:
+            continue
+        found = [number for number, text in enumerate(lines, 1) if waiver["text"] in text]
+        if len(found) == 1:
+            waiver["moved"] = found[0]
+            waiver["line"] = found[0]
+        else:
+            problems.append(f"{waiver['where']}: '{waiver['text']}' is not at "
+                            f"{waiver['file']}:{line}")
+            waiver["line"] = None
+
+
+def waiver_for(waivers, name, line, kind, comment):
+    for waiver in waivers:
+        if waiver["file"] == name and waiver["line"] == line and waiver["kind"] == kind and \
+                waiver["comment"] in ("", comment):
+            return waiver
+    return None
+
+
+def summarize(points, root, waivers):
+    table = defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
     holes = defaultdict(list)
-    for (name, line, column, point_type, comment), count in points.items():
-        path = Path(name)
-        try:
-            relative = path.resolve().relative_to(root.resolve()) if path.is_absolute() else path
-        except ValueError:
+    covers = {}
+    for (name, line, column, kind, comment), count in points.items():
+        name = relative_name(name, root)
+        if kind == "user" and name and name.startswith("rtl/sva/"):
+            cover = covers.setdefault((name, comment), {"line": line, "count": 0})
+            cover["count"] += count
             continue
-        text = relative.as_posix()
-        if not text.startswith("rtl/") or text.startswith("rtl/sva/"):
+        if not counted(name) or kind not in KINDS:
             continue
-        if text.startswith("rtl/macro_models/"):
+        waiver = waiver_for(waivers, name, line, kind, comment)
+        if waiver:
+            waiver["points"] += 1
+            waiver["hit"] += count > 0
             continue
-        kind = classify(point_type)
-        if kind is None:
-            continue
-        cell = table[text][kind]
+        cell = table[name][kind]
         cell[1] += 1
         if count > 0:
             cell[0] += 1
         else:
-            holes[text].append((line, kind, comment))
-    return table, holes
+            holes[name].append((line, kind, comment))
+    return table, holes, covers
 
 
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
 def percent(cell):
     hit, total = cell
-    return "-" if total == 0 else f"{100.0 * hit / total:5.1f}% ({hit}/{total})"
+    return "-" if total == 0 else f"{100.0 * hit / total:5.1f} % ({hit}/{total})"
 
 
-def report(table, holes, out):
-    kinds = ("line", "branch", "expr")
-    header = f"{'file':32s}" + "".join(f"{kind:>22s}" for kind in kinds)
-    lines = [header, "-" * len(header)]
-    totals = {kind: [0, 0] for kind in kinds}
+def ratio(cell):
+    return 100.0 * cell[0] / cell[1] if cell[1] else 0.0
+
+
+def file_table(table):
+    header = f"{'file':34s}" + "".join(f"{kind:>22s}" for kind in KINDS)
+    lines = ["RTL coverage", "", header, "-" * len(header)]
+    totals = {kind: [0, 0] for kind in KINDS}
     for name in sorted(table):
-        lines.append(f"{name:32s}" + "".join(f"{percent(table[name][k]):>22s}" for k in kinds))
-        for kind in kinds:
+        lines.append(f"{name:34s}" + "".join(f"{percent(table[name][k]):>22s}" for k in KINDS))
+        for kind in KINDS:
             totals[kind][0] += table[name][kind][0]
             totals[kind][1] += table[name][kind][1]
     lines.append("-" * len(header))
-    lines.append(f"{'total':32s}" + "".join(f"{percent(totals[k]):>22s}" for k in kinds))
-    text = "\n".join(lines) + "\n"
-    (out / "summary.txt").write_text(text)
+    lines.append(f"{'total':34s}" + "".join(f"{percent(totals[k]):>22s}" for k in KINDS))
+    return lines, totals
 
-    detail = []
-    for name in sorted(holes):
-        for line, kind, comment in sorted(set(holes[name])):
-            detail.append(f"{name}:{line}: {kind} {comment}")
-    (out / "holes.txt").write_text("\n".join(detail) + "\n")
-    return text
+
+def cover_table(covers, waivers):
+    listed = {(w["file"], w["text"]): w for w in waivers if w["kind"] == "cover"}
+    lines = ["Cover points", "", f"{'file':28s} {'line':>5s}  {'cover point':28s} "
+             f"{'hits':>10s}  state", "-" * 86]
+    unhit = []
+    for (name, label), cover in sorted(covers.items()):
+        waiver = listed.get((name, label))
+        if waiver:
+            waiver["points"] += 1
+            waiver["hit"] += cover["count"] > 0
+        if cover["count"] > 0:
+            state = "hit"
+        elif waiver:
+            state = "unhit, listed"
+        else:
+            state = "UNHIT"
+            unhit.append(f"{name}:{cover['line']}: {label} never hit")
+        lines.append(f"{name:28s} {cover['line']:5d}  {label:28s} {cover['count']:10d}  {state}")
+    return lines, unhit
+
+
+def waiver_table(waivers):
+    lines = ["Exclusions", ""]
+    for waiver in waivers:
+        where = f"{waiver['file']}:{waiver['line']}" if waiver["kind"] in KINDS else \
+            f"{waiver['file']} {waiver['text']}"
+        point = waiver["kind"] + (f":{waiver['comment']}" if waiver["comment"] else "")
+        note = f" (listed at line {waiver['where'].rsplit(':', 1)[1]} of the file, moved)" \
+            if waiver["moved"] else ""
+        hit = f", {waiver['hit']} hit" if waiver["hit"] else ""
+        lines.append(f"{where:44s} {point:16s} {waiver['points']} points{hit}{note}")
+    return lines
+
+
+def row_table(rows):
+    lines = ["Rows not passing in this build", ""]
+    for row in rows:
+        if row["result"] not in ("PASS", "KNOWN-FAIL"):
+            lines.append(f"{row_name(row):50s} {row['result']}")
+    known = sum(row["result"] == "KNOWN-FAIL" for row in rows)
+    lines.append(f"({known} rows marked xfail failed as listed; their coverage is counted)")
+    return lines
 
 
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--coverage-tool", default="verilator_coverage")
     parser.add_argument("--build-flags", required=True)
+    parser.add_argument("--cxx-opt", default="-O1")
+    parser.add_argument("--rtl-list", default="rtl/lyr_pmc.f")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
+    parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--no-build", action="store_true")
     args = parser.parse_args()
 
     start = time.time()
-    root = Path.cwd()
+    root = Path.cwd().resolve()
     out = Path(args.build)
     out.mkdir(parents=True, exist_ok=True)
+    for tool in (shlex.split(args.verilator)[0], shlex.split(args.coverage_tool)[0], "make"):
+        if shutil.which(tool) is None:
+            sys.exit(f"coverage: {tool} is not on PATH")
     rows = [row for listing in args.list for row in parse_list(listing)]
+    waivers = parse_waivers(args.waivers)
     tops = sorted({row["top"] for row in rows})
+    problems = []
 
-    # Build each testbench
-    built = {top: True for top in tops}
-    if not args.no_build:
-        with concurrent.futures.ThreadPoolExecutor(len(tops)) as pool:
-            for top, status in pool.map(lambda t: build(t, args, out), tops):
-                built[top] = status
-                print(f"build {top}: {'ok' if status else 'FAILED'}", flush=True)
+    # Longest rows first, by the last run's times
+    seconds = previous_seconds(out / "rows.tsv")
+    rows.sort(key=lambda row: -seconds.get(row_name(row), 0.0))
 
-    # Run rows
-    runnable = [row for row in rows if built[row["top"]]]
-    passed = 0
-    failed = [f"{row['top']} {row['test']} {row['seed']} (build)"
-              for row in rows if not built[row["top"]]]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row in pool.map(lambda r: run_row(r, out, args.timeout), runnable):
-            state = "pass" if row["passed"] else "FAIL"
-            print(f"{state} {row['top']} {row['test']} {row['seed']} "
-                  f"{row['seconds']:.0f} s", flush=True)
-            if row["passed"] and row["data"] is not None:
-                passed += 1
-            else:
-                failed.append(f"{row['top']} {row['test']} {row['seed']}")
+    # Build each testbench and start its rows as soon as it is built
+    config = write_config(out)
+    built = {}
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as runner, \
+            concurrent.futures.ThreadPoolExecutor(len(tops)) as builder:
+        if args.no_build:
+            builds = [concurrent.futures.Future() for _ in tops]
+            for top, future in zip(tops, builds):
+                future.set_result((top, (out / top / "obj" / f"V{top}").is_file()))
+        else:
+            builds = [builder.submit(build, top, args, out, config) for top in tops]
+        started = []
+        for future in concurrent.futures.as_completed(builds):
+            top, status = future.result()
+            built[top] = status
+            print(f"build {top}: {'ok' if status else 'FAILED'} {time.time() - start:.0f} s",
+                  flush=True)
+            for row in rows:
+                if row["top"] == top and status:
+                    started.append(runner.submit(run_row, row, out, args.timeout))
+        for future in concurrent.futures.as_completed(started):
+            row = future.result()
+            with lock:
+                print(f"{row['result']:10s} {row_name(row)} {row['seconds']:.0f} s", flush=True)
+    for top in tops:
+        if not built[top]:
+            problems.append(f"testbench {top} did not build, see {out / top / 'build.log'}")
+    ran = [row for row in rows if "result" in row]
+    for row in ran:
+        if row["data"] is None:
+            problems.append(f"row {row_name(row)} wrote no coverage ({row['result']})")
+    with (out / "rows.tsv").open("w") as handle:
+        handle.write("row\tresult\tseconds\n")
+        for row in ran:
+            handle.write(f"{row_name(row)}\t{row['result']}\t{row['seconds']:.1f}\n")
+    run_seconds = time.time() - start
 
-    # Merge and report
-    files = [str(row["data"]) for row in runnable if row.get("data")]
-    merged = out / "merged.dat"
+    # Merge
+    files = [str(row["data"]) for row in ran if row["data"]]
     if not files:
         sys.exit("coverage: no coverage files were written")
-    subprocess.run(shlex.split(args.coverage_tool) + ["--write", str(merged)] + files,
-                   check=True, stdout=subprocess.DEVNULL)
-    subprocess.run(shlex.split(args.coverage_tool) + ["--annotate", str(out / "annotated"),
-                   str(merged)], check=True, stdout=subprocess.DEVNULL)
-    table, holes = summarize(read_points(merged), root)
-    print(report(table, holes, out), end="")
-    print(f"coverage: {passed} rows passed, {len(failed)} failed, "
-          f"{time.time() - start:.0f} s")
-    if failed:
-        for name in failed:
-            print(f"coverage: failed row {name}", file=sys.stderr)
+    merged = out / "merged.dat"
+    tool = shlex.split(args.coverage_tool)
+    subprocess.run(tool + ["--write", str(merged)] + files, check=True,
+                   stdout=subprocess.DEVNULL)
+    shutil.rmtree(out / "annotated", ignore_errors=True)
+    subprocess.run(tool + ["--annotate", str(out / "annotated"), str(merged)], check=True,
+                   stdout=subprocess.DEVNULL)
+
+    # Figures
+    points, unparsed = read_points(merged)
+    problems += unparsed
+    place_waivers(waivers, root, problems)
+    table, holes, covers = summarize(points, root, waivers)
+    text, totals = file_table(table)
+    without_points = {w["file"]: w for w in waivers if w["kind"] == "file"}
+    for name in rtl_modules(args.rtl_list):
+        if name in without_points:
+            if name in table:
+                problems.append(f"{without_points[name]['where']}: {name} has coverage points")
+        elif name not in table:
+            problems.append(f"{name} has no coverage points")
+    for name, waiver in without_points.items():
+        if not Path(name).is_file():
+            problems.append(f"{waiver['where']}: {name} is gone")
+    for kind in GATED:
+        if totals[kind][1] == 0:
+            problems.append(f"no {kind} points in the database")
+        elif ratio(totals[kind]) < args.minimum:
+            problems.append(f"{kind} coverage {ratio(totals[kind]):.1f} % is below "
+                            f"{args.minimum:.0f} %")
+
+    # Cover points
+    lines, unhit = cover_table(covers, waivers)
+    problems += unhit
+    for (name, label), line in sorted(cover_statements(root).items()):
+        if (name, label) not in covers:
+            problems.append(f"{name}:{line}: cover point {label} is not in the database")
+    for waiver in waivers:
+        if waiver["kind"] == "cover" and not waiver["points"]:
+            problems.append(f"{waiver['where']}: no cover point {waiver['text']} "
+                            f"in {waiver['file']}")
+        elif waiver["kind"] in KINDS and waiver["line"] and not waiver["points"]:
+            problems.append(f"{waiver['where']}: no {waiver['kind']} point at "
+                            f"{waiver['file']}:{waiver['line']}")
+
+    report = text + [""] + lines + [""] + waiver_table(waivers) + [""] + row_table(ran)
+    report.append("")
+    report.append(f"{len(ran)} rows in {run_seconds:.0f} s, report at "
+                  f"{time.time() - start:.0f} s")
+    (out / "summary.txt").write_text("\n".join(report) + "\n")
+    detail = [f"{name}:{line}: {kind} {comment}"
+              for name in sorted(holes) for line, kind, comment in sorted(set(holes[name]))]
+    (out / "holes.txt").write_text("\n".join(detail) + "\n")
+    print("\n".join(report))
+
+    if problems:
+        for problem in problems:
+            print(f"coverage: {problem}", file=sys.stderr)
         sys.exit(1)
+    print("coverage: every check met")
 
 
 if __name__ == "__main__":
