@@ -161,6 +161,7 @@ that printed it. Targets are the requirements' figures.
 | Worst setup slack at 400 MHz, slow corner, per unit | u_regs 27.9, u_dvfs 41.3, u_climb 54.6, u_timebase 114.5, u_proxy 139.6, u_log 168.6, u_limit 207.1, u_arb 512.6, u_therm 535.7, u_telem 537.5, u_droop 899.8 (ps) | at least 0 | `make synth` |
 | Flops per unit | u_regs 4670, u_climb 5399, u_log 3577 (and both RAM macros), u_proxy 3275, u_dvfs 1440, u_therm 1232, u_arb 1206, u_limit 916, u_droop 524, u_telem 358, u_timebase 59 (22,656 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 13 and u_climb 52 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
+| Line and branch coverage of the RTL over every regression row, after the exclusions of `dv/coverage_waivers.tsv` | 99.7 % lines, 99.0 % branches; 55 of 60 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 14 of 14 pass; 13 unbounded, `one_in_flight` bounded at depth 40 | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 24 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M031), of 29 | every row killed or proved equivalent, at most two waived | `make mutants` |
 | RTL size | 11,329 lines in 51 files, plus 3,239 lines of bound checkers | 16,000 to 20,000 (a guide) | |
@@ -194,9 +195,19 @@ weakness found by a test, a review or by reasoning.
   highest grant (240) although the clusters are held at 150, so about 55 µs of
   falls pass before any cluster is cut. Starting the ceiling from the highest
   held code would shorten this, and is not specified or built.
-- Coverage is not a CI target yet. `make coverage` has not completed a run
-  over the whole block with every unit built, so no line or branch figure is
-  given for it, and the test plan's cover points are not yet reported.
+- Coverage is not a CI target yet. One full run of `make coverage` took
+  40.5 minutes with 6 jobs on a loaded machine (about 17 to 20 minutes is
+  expected on 8 free cores), against the 10 minutes CI could spare. The
+  target also fails as it stands: five cover points are never hit
+  (`c_no_usable_entry`, `c_uncore_saturated`, `c_droop_with_bridge`,
+  `c_pop_meets_write`, `c_trip_with_events`) and none of them is listed with
+  a reason. `+RANDSTATE` rows run without a random initial state there.
+- In the Verilator build, 12 droop and thermal rows (the droop-during-hop
+  tests, `oc_throttle_merge`, `droop_reset_under_traffic`, `droop_random_1`
+  to `_3`, `oc_before_trip`, the two trip tests and `therm_random_1`) report
+  a throttle level of 1 where the droop model expects 0. The same rows pass in
+  the simulator, and the cause has not been found. CI builds only `smoke` in
+  Verilator.
 - The log drops an event when its source's one-deep pending slot is still
   occupied, as specified, also while the FIFO has room. A burst from the
   thermal unit at reset can lose one event to a higher-priority source in the
