@@ -580,6 +580,24 @@ module tb_climb;
     wait_pairs(10);
   endtask
 
+  // Flat memory-bound clusters give a throughput term of exactly 0, so with
+  // λ and the dead band at 0 the cap rule's value sits on the band edge,
+  // where the direction is 0 and no base moves (section 14.5.3). A ceiling
+  // first pulls the bases into the range, so no clamp hides a step.
+  task automatic test_dead_band_edge();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 16 + c);
+    start(MODE_CLIMB);
+    climb           = default_climb();
+    climb.dead_band = 16'd0;
+    commit(climb, default_arb(MODE_CLIMB));
+    lambda_value  = 0;
+    ceiling_value = 150;
+    wait_pairs(3);
+    ceiling_value = 255;
+    wait_pairs(8);
+  endtask
+
   // Commits that land on the pair tick ending a pair, one field at a time
   task automatic test_commit_at_end();
     cfg_climb_t climb;
@@ -689,6 +707,7 @@ module tb_climb;
       "climb_unit_saturate": test_saturate();
       "climb_unit_random":   test_random();
       "climb_unit_commit_at_end": test_commit_at_end();
+      "climb_unit_dead_band_edge": test_dead_band_edge();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
