@@ -27,7 +27,7 @@ SDC          ?= syn/lyr_pmc.sdc
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_WAIVE ?= dv/mutants/waivers.tsv
-MUTANT_UNITS ?= ram_1rw timebase regs telem limit arb dvfs droop therm proxy log
+MUTANT_UNITS ?= ram_1rw timebase regs telem limit arb dvfs droop therm proxy log climb
 MUTANT_COUNT ?= 4
 MUTANT_SEED  ?= 20261220
 
