@@ -139,7 +139,7 @@ that printed it. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression | 163 of 173 rows pass; the other 10 are the known failures listed below. The Verilator build runs `smoke` | all pass | `make test` |
+| Regression | 164 of 174 rows pass; the other 10 are the known failures listed below. The Verilator build runs `smoke` | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,615 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.53 % under) | at most 2 % | `make test` |
@@ -163,7 +163,7 @@ that printed it. Targets are the requirements' figures.
 | Enable census against synthesized flops | u_proxy equal; u_limit 13 and u_climb 52 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
 | Line and branch coverage of the RTL over every regression row, after the exclusions of `dv/coverage_waivers.tsv` | 99.7 % lines, 99.0 % branches; 55 of 60 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 14 of 14 pass; 13 unbounded, `one_in_flight` bounded at depth 40 | all pass | `make formal` |
-| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 24 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M031), of 29 | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 26 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M031), of 31 | every row killed or proved equivalent, at most two waived | `make mutants` |
 | RTL size | 11,329 lines in 51 files, plus 3,239 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 The worst path of the design is the APB read multiplexer of the register
