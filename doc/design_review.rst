@@ -313,3 +313,15 @@ shown with a failing case. The fix is in the specification and the design.
        commit at the end of the pair.
      - ``climb_unit_commit_at_end``, ``climb_unit_random`` seed 4.
 
+   * - U7
+     - A burst of thermal events after reset met events of lower-numbered
+       sources in the same cycles. The collector served the lowest source
+       first, so the thermal slot was still full when the next thermal event
+       came, and that event was lost with the FIFO nearly empty (LOG_DROP 1 in
+       ``reset_mid_traffic``).
+     - Medium
+     - A queue of four events per source, served in turn, and a ready to the
+       thermal, droop and sequencer units, which hold an event that is not
+       taken. Only a full queue drops, which for those three units needs a
+       full FIFO.
+     - ``reset_mid_traffic``, ``log_events_all_units``.

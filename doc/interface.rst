@@ -2502,44 +2502,66 @@ has its own snapshot, so reads of different accumulators may be interleaved.
 --------------------
 
 Each of the eight sources below presents at most one event per cycle. The
-collector holds one pending slot per source and writes at most one slot per
-cycle into the FIFO, the lowest source number first.
+collector keeps a queue of four events per source and writes at most one
+queue head per cycle into the FIFO, serving the sources in turn. Sources 5 to
+7 receive a ready from the collector and hold an event that is not taken.
 
-======  ========  ==============
-Source  Unit      Codes
-======  ========  ==============
-0       regs      0x01 to 0x04
-1       telem     0x10 to 0x12
-2       proxy     0x20, 0x21
-3       limit     0x30, 0x31
-4       climb     0x40 to 0x43
-5       therm     0x50 to 0x53
-6       droop     0x60
-7       dvfs      0x70 to 0x76
-======  ========  ==============
+======  ========  ==============  =====
+Source  Unit      Codes           Ready
+======  ========  ==============  =====
+0       regs      0x01 to 0x04    no
+1       telem     0x10 to 0x12    no
+2       proxy     0x20, 0x21      no
+3       limit     0x30, 0x31      no
+4       climb     0x40 to 0x43    no
+5       therm     0x50 to 0x53    yes
+6       droop     0x60            yes
+7       dvfs      0x70 to 0x76    yes
+======  ========  ==============  =====
 
-An event presented by source *s* in cycle *t* is handled by the first rule
-that applies:
+An event of a source without a ready is taken in the cycle it is presented.
+The ready of source *s* is high in cycle *t* + 1 when queue *s* holds fewer
+than four events at the end of cycle *t*, or when the FIFO holds 128 entries
+in cycle *t*. It is low while ``rst_n`` is low and in the first cycle after
+reset. An event of source *s* is taken in a cycle with its ready high. While
+the ready is low the unit keeps presenting the same event and chooses no new
+one. Its later events wait in its own pending slots and are chosen in the
+unit's own order once the held event is taken. In the rules of sections 11.7
+and 12.6 an event is then sent in the first cycle in which the unit's output
+is empty or taken, and its data is read in that cycle.
+
+An event taken from source *s* in cycle *t* is handled by the first rule that
+applies:
 
 1. LOG_CFG.EVENT_MASK bit *s* is 0 in cycle *t*. The event is ignored.
 2. A LOG_CLEAR with the event bit acts in cycle *t*. The event is ignored.
-3. The FIFO holds 128 entries in cycle *t*. The event is dropped.
-4. Slot *s* holds an event that is not written in cycle *t*. The event is
-   dropped.
-5. Otherwise the event is stored in slot *s* at the end of cycle *t*, together
-   with the TIMESTAMP of cycle *t*.
+3. Queue *s* holds four events in cycle *t* and its head is not written in
+   cycle *t*. The event is dropped.
+4. Otherwise the event is stored at the tail of queue *s* at the end of cycle
+   *t*, together with the TIMESTAMP of cycle *t*.
 
 Mask bits 15:8 have no source. An ignored event is neither logged nor
 counted.
 
-In cycle *t* the lowest-numbered pending slot is written into the FIFO when
-the FIFO holds fewer than 128 entries, no event clear acts and no head refill
-(section 15.5) uses the RAM. The slot is free again from cycle *t* + 1, and
-the entry counts from the end of cycle *t*. An event presented in cycle *t* is
-written in cycle *t* + 1 at the earliest. Events from several sources in one
-cycle all enter their slots and reach the FIFO in source order over the
-following cycles. While the FIFO is full the slots keep their events, and they
-are written once pops make room.
+In cycle *t* the collector writes one queue head into the FIFO when some queue
+holds an event, the FIFO holds fewer than 128 entries, no event clear acts and
+no head refill (section 15.5) uses the RAM. The queue written is the first
+that holds an event in the order *p* + 1, *p* + 2, ..., *p* + 8, taken modulo
+8, where *p* is the source written last. *p* is 7 after reset and after an
+event clear, so source 0 comes first. The head leaves its queue at the end of
+cycle *t*, and the entry counts in the FIFO from the end of cycle *t*. An
+event taken in cycle *t* is written in cycle *t* + 1 at the earliest. Events
+of one source are written in the order they were taken. While the FIFO is
+full the queues keep their events, and they are written once pops make room.
+
+While the FIFO has room, a queue that holds an event is written after at most
+seven writes from other queues. A head refill takes at most one cycle in
+three, because each pop ends an APB transfer of at least three cycles, so the
+queue is written within 12 cycles. A source therefore loses no event while
+the FIFO has room as long as it presents at most 4 + ⌊\ *n*/12⌋ events in any
+*n* consecutive cycles. A source with a ready never loses an event while the FIFO has room: it
+can meet a full queue only in the cycle after the FIFO held 128 entries. Past
+the bound, the newest event of the full queue is dropped by rule 3.
 
 Each dropped event adds one to LOG_DROP at the end of its cycle, so several
 drops in one cycle add their number. LOG_DROP saturates at 0xFFFF and is
@@ -2581,8 +2603,8 @@ A pop in cycle *t* with more than one entry reads the next entry from the RAM
 in that cycle (the head refill), so no event is written in cycle *t*. The next
 head is in place at the end of cycle *t* + 1, before the next APB request can
 arrive. A pop with one entry and a write in the same cycle leave one entry,
-the new one. A pop of a full FIFO makes room from cycle *t* + 1, so an event
-presented in cycle *t* is still dropped.
+the new one. A pop of a full FIFO makes room from cycle *t* + 1, so the next
+queue head is written in cycle *t* + 1 at the earliest.
 
 15.6 Clear
 ----------
@@ -2599,9 +2621,9 @@ Bit  Name       Effect in cycle *X*
                 including the writes of its window that come after *X*.
 1    ENERGY     Every accumulator and snapshot is 0 from cycle *X* + 1.
                 A valid in cycle *X* or earlier is lost.
-2    EVENTS     The FIFO and every slot are emptied. Writes and events
-                of cycle *X* are discarded and not counted as drops.
-                LOG_DROP is kept.
+2    EVENTS     The FIFO and every queue are emptied and *p* is set to
+                7. Writes and events of cycle *X* are discarded and
+                not counted as drops. LOG_DROP is kept.
 ===  =========  =======================================================
 
 After a clear every counter and accumulator therefore holds exactly the ticks
@@ -2634,7 +2656,7 @@ needs the cut-off of section 3.1.
 15.8 Reset
 ----------
 
-Reset empties the FIFO and the slots and sets every residency counter, rail
+Reset empties the FIFO and the queues, sets *p* to 7 and sets every residency counter, rail
 residency counter, accumulator, snapshot and LOG_DROP to 0. The RAMs are not
 written at reset. A counter word that has not been written since reset or
 the last residency clear reads 0. The first µs tick after reset is counted.
@@ -2652,10 +2674,11 @@ counter                                                writes of earlier slots o
 Rail residency read in the cycle before the            The value before the increment.
 increment edge
 Energy read in the cycle of a valid                    The value without that valid.
-Events of several sources in one cycle                 All stored, written in source order.
-Event from a source whose slot is written in the       Stored in the freed slot.
-same cycle
-Event arriving while the FIFO holds 128 entries        Dropped, also in the cycle of a pop.
+Events of several sources in one cycle                 All stored, written in turn from *p* + 1.
+Event from a source whose full queue is written in     Stored in the freed place.
+the same cycle
+Event arriving while the FIFO holds 128 entries        Stored when its queue has room, else
+                                                       dropped.
 Pop of a FIFO with one entry and a write               The written entry becomes the head.
 Pop of a FIFO with more than one entry                 Head refill. No write in that cycle.
 Head read of an empty FIFO while an event is written   Reads 0 and pops nothing, also when the
@@ -2692,7 +2715,7 @@ Workload phase change inside a climber pair               That cluster's pair di
 Clock transition in flight or clock fault at the settle   Cluster left out of the pair, event
 point
 Commit inside a climber pair                              Pair discarded for every cluster, interrupt, event
-Event FIFO full, or a source's pending slot occupied      Newest event dropped, LOG_DROP counted,
-                                                          LOG_OVERFLOW interrupt
+Event taken into a full source queue (FIFO full, or a      Newest event dropped, LOG_DROP counted,
+burst past the bound of section 15.4)                     LOG_OVERFLOW interrupt
 All sensors of a monitored zone stale                     Zone held at THERM_FLOOR until a fresh sample
 ========================================================  ==================================================
