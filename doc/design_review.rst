@@ -325,3 +325,14 @@ shown with a failing case. The fix is in the specification and the design.
        taken. Only a full queue drops, which for those three units needs a
        full FIFO.
      - ``reset_mid_traffic``, ``log_events_all_units``.
+   * - U8
+     - Found by reading the RTL. A table write while the controller is
+       disabled but still settling at the safe point left the pipelined
+       floor lookup of the old table current for two cycles, because its
+       current flag compared only the code and the guard. A cluster could
+       then rise on a table entry that the write had just removed.
+     - Medium
+     - A table write restarts the floor, target and table-top lookups, so
+       no increase or compute lowering is decided in the two cycles after
+       it.
+     - ``table_write_while_stopping``, which fails without the fix.

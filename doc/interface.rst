@@ -1058,6 +1058,14 @@ handshake compares T with F:
   compute floor, the cluster's droop response is not active, and no compute
   lowering is ready or waiting.
 
+The table lookups at the compute floor, at the compute target and at the
+table top are pipelined over two cycles. A table write restarts all three: in
+the two cycles after its access cycle no increase is requested and no compute
+lowering is issued, and from the third cycle every decision uses the new
+table. Tables are written only while CTRL.EN is 0, but that includes a disable
+that is still settling at the safe point (section 10.5), so a write can meet
+clusters that are still moving.
+
 The decrease that follows a hop is a relock, so repeated hops by 3 cannot
 loop when no shift fits the grant.
 
@@ -1157,7 +1165,8 @@ Quiet period                                          16 × QUIET + 1 to + 16
 ====================================================  ==========================
 
 N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup at
-the compute floor is current, 2 to 4 cycles after the floor changes.
+the compute floor is current, 2 to 4 cycles after the floor changes and 3
+cycles after the access cycle of a table write.
 
 11 Droop response
 =================

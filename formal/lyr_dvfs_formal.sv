@@ -99,6 +99,7 @@ module lyr_dvfs_formal
   assign cfg_bus.enable         = enable;
   assign cfg_bus.safe_req       = safe_req;
   assign cfg_bus.fault_clear    = fault_clear;
+  assign cfg_bus.table_write    = 1'b0;
   assign cfg_bus.dvfs_cfg       = dvfs_cfg;
   assign cfg_bus.arb_cfg        = arb_cfg;
   assign cfg_bus.vf             = vf;

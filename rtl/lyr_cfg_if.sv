@@ -10,6 +10,7 @@ interface lyr_cfg_if;
   logic        safe_req;
   logic        fault_clear;
   logic        commit;
+  logic        table_write;
 
   // Active copies
   cfg_time_t   time_cfg;
@@ -31,7 +32,7 @@ interface lyr_cfg_if;
   zone_map_t   zone_map;
 
   modport regs (
-    output enable, safe_req, fault_clear, commit,
+    output enable, safe_req, fault_clear, commit, table_write,
     output time_cfg, telem_cfg, limit_cfg, arb_cfg, dvfs_cfg, droop_cfg, climb_cfg, therm_cfg,
     output proxy_cfg, log_cfg,
     output vf, safe, leak, act_weight, zone_map
@@ -41,7 +42,7 @@ interface lyr_cfg_if;
   modport telem    (input enable, telem_cfg);
   modport limit    (input enable, commit, limit_cfg, vf);
   modport arb      (input enable, arb_cfg, vf, safe);
-  modport dvfs     (input enable, safe_req, fault_clear, dvfs_cfg, arb_cfg, vf, safe);
+  modport dvfs     (input enable, safe_req, fault_clear, table_write, dvfs_cfg, arb_cfg, vf, safe);
   modport droop    (input enable, droop_cfg);
   modport climb    (input enable, commit, climb_cfg, arb_cfg, vf);
   modport therm    (input enable, therm_cfg, zone_map);

@@ -138,6 +138,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .restart(cfg.table_write),
       .hold   (off),
       .fmax   (fmax_floor),
       .current(fmax_floor_current)
@@ -150,6 +151,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .restart(cfg.table_write),
       .hold   (off),
       .fmax   (fmax_target),
       .current(fmax_target_current)
@@ -162,6 +164,7 @@ module lyr_dvfs
       .guard  (guard_c),
       .vf     (cfg.vf[RAIL_COMPUTE]),
       .refresh(!cfg.enable),
+      .restart(cfg.table_write),
       .hold   (off),
       .fmax   (top_fcode),
       .current(top_current)

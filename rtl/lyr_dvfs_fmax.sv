@@ -11,6 +11,7 @@ module lyr_dvfs_fmax
     input  vcode_t    guard,
     input  vf_table_t vf,
     input  logic      refresh,
+    input  logic      restart,
     input  logic      hold,
     output fcode_t    fmax,
     output logic      current
@@ -34,7 +35,10 @@ module lyr_dvfs_fmax
   end
 
   // Nothing is loaded while the sequencer is off, and the first lookup after
-  // that starts from scratch, because the table may have changed meanwhile.
+  // that starts from scratch, because the table may have changed meanwhile. A
+  // table write also drops both stages, including a compare of the old table
+  // still on its way to stage 2, so no result of the old table stays current.
+  // Writes come only while disabled, when the lookups refresh every cycle.
   assign stage1_load = !hold && (refresh || !stage1_valid_q || (code != code_q) ||
                                  (guard != guard_q));
 
@@ -43,6 +47,9 @@ module lyr_dvfs_fmax
       fits_q         <= '0;
       code_q         <= '0;
       guard_q        <= '0;
+      stage1_valid_q <= 1'b0;
+      stage1_new_q   <= 1'b0;
+    end else if (restart) begin
       stage1_valid_q <= 1'b0;
       stage1_new_q   <= 1'b0;
     end else begin
@@ -82,7 +89,7 @@ module lyr_dvfs_fmax
       code2_q        <= '0;
       guard2_q       <= '0;
       stage2_valid_q <= 1'b0;
-    end else if (hold) begin
+    end else if (hold || restart) begin
       stage2_valid_q <= 1'b0;
     end else if (stage1_new_q) begin
       fmax_q         <= select;

@@ -407,6 +407,7 @@ module lyr_regs
   // the edge that ends it. A fault raised at that same edge is newer than the
   // write and stays.
   assign cfg.fault_clear     = fault_clear_write;
+  assign cfg.table_write     = table_write;
 
   // ==========================================================================
   // Commit

@@ -1339,12 +1339,92 @@ task automatic run_seq_test(input string name, output bit found);
     "disable_during_start_up":            test_disable_during_start_up();
     "disable_before_start_command":       test_disable_before_start_command();
     "fault_clear_meets_clock_fault":      test_fault_clear_meets_clock_fault();
+    "table_write_while_stopping":         test_table_write_while_stopping();
     default: begin
       if ($sscanf(name, "seq_random_%d", seed) == 1) test_seq_random(seed);
       else found = 1'b0;
     end
   endcase
   if (found) seq_plant_errors();
+endtask
+
+// ============================================================================
+// Table write while the disable settles
+// ============================================================================
+localparam int STOP_TABLE_SAFE = 70;
+localparam int STOP_TABLE_CAP  = 66;
+localparam int STOP_TABLE_HIGH = 100;
+localparam int STOP_TABLE_LAST = VF_ENTRIES - 1;
+
+// Compute table capped below the safe code, with its last entry out of use
+// (guarded code past 255) or brought into use at the voltage of the entry
+// below it
+function automatic vf_table_t seq_stop_table(input bit last_in_use);
+  vf_table_t entries = default_vf_table();
+  for (int i = 1; i < STOP_TABLE_LAST; i++) entries[i].fcode = FCODE_W'(STOP_TABLE_CAP);
+  entries[STOP_TABLE_LAST].vcode = last_in_use ? entries[STOP_TABLE_LAST-1].vcode : VCODE_W'(250);
+  entries[STOP_TABLE_LAST].fcode = FCODE_W'(STOP_TABLE_HIGH);
+  return entries;
+endfunction
+
+task automatic seq_write_stop_entry(input vf_table_t entries);
+  apb_write_ok(word(ADDR_VF_COMPUTE0, STOP_TABLE_LAST), {16'h0, entries[STOP_TABLE_LAST]});
+  seq_cfg.set_entry(RAIL_COMPUTE, STOP_TABLE_LAST, int'(entries[STOP_TABLE_LAST].vcode),
+                    int'(entries[STOP_TABLE_LAST].fcode));
+  u_plant.store_vf_table(RAIL_COMPUTE, entries);
+endtask
+
+// After a disable the safe code is raised above every usable table entry, so
+// the clusters wait at the top while the sequencer settles. Two back-to-back
+// writes of the last entry bring it into use and take it out again. No
+// cluster may rise on the entry that was in use for two cycles only; the
+// model and the plant check every request against the table in force.
+task automatic test_table_write_while_stopping();
+  vf_table_t   capped;
+  vf_table_t   opened;
+  logic [31:0] status;
+  int          codes[NUM_CLUSTERS];
+  longint      start;
+  set_max_cycles(6_000_000);
+  capped = seq_stop_table(1'b0);
+  opened = seq_stop_table(1'b1);
+  seq_prepare_tables(capped, default_vf_table(), SEQ_SAFE_FCODE);
+  seq_clock_start(seq_cfg.table_top());
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("start-up");
+
+  seq_ctrl(1'b0, 1'b0);
+  set_safe(fcode_t'(STOP_TABLE_SAFE), vcode_t'(SEQ_SAFE_VCODE_C), vcode_t'(SEQ_SAFE_VCODE_U));
+  seq_cfg.safe_fcode = STOP_TABLE_SAFE;
+  seq_wait_settled();
+  apb_read_ok(ADDR_STATUS, status);
+  if (status[STATUS_ENABLED] || !status[STATUS_SAFE]) begin
+    error($sformatf("STATUS 0x%08h while the disable settles", status));
+  end
+  seq_read_codes(ADDR_FCODE_ACK0, codes);
+  foreach (codes[c]) begin
+    if (codes[c] > STOP_TABLE_CAP) begin
+      error($sformatf("cluster %0d at %0d above the capped table", c, codes[c]));
+    end
+  end
+
+  seq_write_stop_entry(opened);
+  seq_write_stop_entry(capped);
+  wait_cycles(4 * seq_cfg.relock_cycles());
+  seq_read_codes(ADDR_FCODE_ACK0, codes);
+  foreach (codes[c]) begin
+    if (codes[c] > STOP_TABLE_CAP) begin
+      error($sformatf("cluster %0d at %0d after the entry was taken out of use", c, codes[c]));
+    end
+  end
+
+  // The entry in use for good lets the clusters reach the safe code
+  seq_write_stop_entry(opened);
+  start = cycle_count;
+  while (!seq_all_at(STOP_TABLE_SAFE) && cycle_count - start < SEQ_SETTLE_LIMIT) @(posedge clk);
+  if (!seq_all_at(STOP_TABLE_SAFE)) error("clusters not at the safe code once the entry is in use");
+  seq_wait_settled();
 endtask
 
 // ============================================================================

@@ -597,6 +597,7 @@ module tb_dvfs;
     cfg_bus.safe_req    = 1'b0;
     cfg_bus.fault_clear = 1'b0;
     cfg_bus.commit      = 1'b0;
+    cfg_bus.table_write = 1'b0;
     default_tables();
     push_config();
     droop_bus.droop_active = '0;
