@@ -1118,13 +1118,16 @@ and the sequencer follows the arbiter.
 
 STATUS.SAFE is set from reset, while disabled, during the quiet period and at
 start-up, and the sequencer applies SAFE.FCODE to the grants itself in that
-state. RUNNING is set once the start-up safe point has held for 8 cycles,
-which covers the arbiter latency. Every enable sets both rails to code 0.
+state. The safe point counts as held in the cycle that follows 8 consecutive
+cycles in which it was reached and no table write completed. The 8 cycles
+cover the arbiter latency. In that cycle the start-up enters the running
+state, and RUNNING reads set from the next cycle. Every enable sets both rails to code 0.
 Clusters without a clock fault are set to the top compute ``fcode`` (of the
 highest entry whose guarded code is at most 255) with an unknown VCO code.
 
-Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. Once the
-safe point has held for 8 cycles the sequencer holds and issues nothing more.
+Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. In the
+cycle in which the safe point counts as held, and from then on, the sequencer
+issues nothing more and holds.
 A disable during the quiet period, or before start-up has issued its first
 command, returns to the disabled state at once and commands nothing, because
 nothing has been commanded since the enable.

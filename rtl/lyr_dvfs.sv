@@ -56,6 +56,7 @@ module lyr_dvfs
   logic                      ack_en;
   logic                      running;
   logic                      safe_active;
+  logic   [NUM_CLUSTERS-1:0] safe_select;
   logic                      partial_safe;
   logic                      quiet;
   logic                      safe_enter;
@@ -104,6 +105,7 @@ module lyr_dvfs
       .ack_any      (|freq_ack),
       .any_clk_fault(|clk_fault),
       .safe_reached (safe_reached),
+      .table_write  (cfg.table_write),
       .top_current  (top_current),
       .init         (init),
       .init_active  (init_active),
@@ -112,6 +114,7 @@ module lyr_dvfs
       .ack_en       (ack_en),
       .running      (running),
       .safe_active  (safe_active),
+      .safe_select  (safe_select),
       .partial_safe (partial_safe),
       .quiet        (quiet),
       .safe_enter   (safe_enter),
@@ -235,7 +238,7 @@ module lyr_dvfs
     cut_t   channel_cut;
 
     // The safe grant is applied here at once, ahead of the arbiter's own
-    assign channel_grant = safe_active ? cfg.safe.safe_fcode : grant.grant[c];
+    assign channel_grant = safe_select[c] ? cfg.safe.safe_fcode : grant.grant[c];
 
     // A trip's safe point may hop from its first request. The arbiter's flag
     // for the trip comes three cycles later, so the trip is taken directly.

@@ -338,11 +338,18 @@ module lyr_dvfs_clk
   // Timeout counter
   // --------------------------------------------------------------------------
   // Hop timeouts count cycles. Relock timeouts count prescaler ticks from
-  // RELOCK_TMO + 1, so the partial first interval never shortens them.
+  // RELOCK_TMO + 1, so the partial first interval never shortens them. The
+  // timer is read only while a request is open, so an idle channel that wants
+  // to move loads it before it knows whether the move may issue, which keeps
+  // the table checks of an increase off the timer's enable.
+  logic timer_load;
+
+  assign timer_load = issue_en && idle && (lower || raise);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (issue) begin
+    end else if (timer_load) begin
       timer_q <= issue_hop_tmo ? timer_t'(hop_tmo) : timer_t'(relock_tmo) + timer_t'(1);
     end else if (req_q && !fault_q && (timer_q != '0) && (hop_tmo_q || prescale_tick)) begin
       timer_q <= timer_q - timer_t'(1);

@@ -19,6 +19,7 @@ module lyr_dvfs_ctrl
     input logic        ack_any,
     input logic        any_clk_fault,
     input logic        safe_reached,
+    input logic        table_write,
     input logic        top_current,
 
     // Sequencer control
@@ -27,6 +28,9 @@ module lyr_dvfs_ctrl
     output logic off,
     output logic issue_en,
     output logic ack_en,
+
+    // Grant select per clock channel
+    output logic [NUM_CLUSTERS-1:0] safe_select,
 
     // Status
     output logic running,
@@ -73,12 +77,23 @@ module lyr_dvfs_ctrl
   // Settle counter
   // --------------------------------------------------------------------------
   // Counts cycles with the safe point reached in the start-up and stop
-  // states, and cycles with a current table top in the init state.
+  // states, and cycles with a current table top in the init state. The safe
+  // point is registered first, which keeps the compares of eight channels off
+  // the state machine, and a table write drops that cycle from the count.
+  logic                  reached_q;
   logic                  settle_run;
   logic                  settle_done;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reached_q <= 1'b0;
+    end else begin
+      reached_q <= safe_reached && !table_write;
+    end
+  end
+
   assign settle_run  = ((state_q == ST_INIT) && top_current) ||
-                       (((state_q == ST_START) || (state_q == ST_STOP)) && safe_reached);
+                       (((state_q == ST_START) || (state_q == ST_STOP)) && reached_q);
   assign settled = &settle_q;
   assign settle_done = settled && settle_run;
 
@@ -211,6 +226,20 @@ module lyr_dvfs_ctrl
   logic       exit_q;
   logic [4:0] cause_q;
 
+  // Each clock channel has its own copy of the safe flag to choose its grant,
+  // because one flag in front of all eight misses the clock on fanout. The
+  // copies are equal by design and kept so that synthesis does not join them.
+  (* keep *)
+  logic [NUM_CLUSTERS-1:0] select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_q <= '1;
+    end else begin
+      select_q <= {NUM_CLUSTERS{safe_next}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       safe_q    <= 1'b1;
@@ -241,6 +270,7 @@ module lyr_dvfs_ctrl
   assign ack_en = (state_q != ST_QUIET);
   assign running = running_q;
   assign safe_active = safe_q;
+  assign safe_select = select_q;
   assign partial_safe = partial_q;
   assign quiet = (state_q == ST_QUIET);
   assign safe_enter = enter_q;

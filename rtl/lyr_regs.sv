@@ -66,14 +66,13 @@ module lyr_regs
   logic                                    setup_unit;
   logic                                    setup_writable;
   logic                                    setup_err;
-  logic [  APB_DATA_W-1:0]                 setup_rdata;
 
   logic [DIRECT_WORDS-1:0][APB_DATA_W-1:0] direct_word;
   logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_shadow;
   logic [    SH_WORDS-1:0][APB_DATA_W-1:0] sh_active;
   logic [  UNIT_WORDS-1:0][APB_DATA_W-1:0] unit_word;
   logic                                    table_hit;
-  logic [  APB_DATA_W-1:0]                 table_rdata;
+  logic [ TABLE_BANKS-1:0][APB_DATA_W-1:0] table_bank_data;
   logic                                    table_locked;
 
   // A transfer that is already in its access phase when reset is released has
@@ -121,34 +120,75 @@ module lyr_regs
     end
   end
 
-  logic [APB_DATA_W-1:0] shadow_rdata;
-  logic [APB_DATA_W-1:0] active_rdata;
+  // --------------------------------------------------------------------------
+  // Bank read words
+  // --------------------------------------------------------------------------
+  // Each bank of at most 32 words registers its own word, or 0 when it is not
+  // read, and the access cycle ORs the banks. The late address then passes
+  // only a 32-word multiplexer in the setup cycle, and the choice of the bank
+  // from the upper address bits runs beside it.
+  localparam int unsigned BANK_DIRECT_LOW  = 0;
+  localparam int unsigned BANK_DIRECT_HIGH = 1;
+  localparam int unsigned BANK_SHADOW_LOW  = 2;
+  localparam int unsigned BANK_SHADOW_HIGH = 3;
+  localparam int unsigned BANK_ACTIVE_LOW  = 4;
+  localparam int unsigned BANK_ACTIVE_HIGH = 5;
+  localparam int unsigned BANK_UNIT        = 6;
+  localparam int unsigned BANK_TABLE       = 7;
+  localparam int unsigned NUM_BANKS        = BANK_TABLE + TABLE_BANKS;
+  localparam int unsigned HALF_WORDS       = 32;
+
+  logic [NUM_BANKS-1:0]                 bank_read;
+  logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_word;
+  logic [NUM_BANKS-1:0][APB_DATA_W-1:0] bank_rdata_q;
+  logic [APB_DATA_W-1:0]                rdata;
+  logic                                 setup_high;
+  logic [TABLE_BANKS-1:0]               table_bank_hit;
+
+  assign setup_high = setup_word[5];
+
+  assign bank_read[BANK_DIRECT_LOW]  = setup_direct && !setup_high;
+  assign bank_read[BANK_DIRECT_HIGH] = setup_direct && setup_high;
+  assign bank_read[BANK_SHADOW_LOW]  = setup_shadow && !setup_high;
+  assign bank_read[BANK_SHADOW_HIGH] = setup_shadow && setup_high;
+  assign bank_read[BANK_ACTIVE_LOW]  = setup_active && !setup_high;
+  assign bank_read[BANK_ACTIVE_HIGH] = setup_active && setup_high;
+  assign bank_read[BANK_UNIT]        = setup_unit;
+
+  for (genvar t = 0; t < TABLE_BANKS; t++) begin : g_table_bank
+    assign bank_read[BANK_TABLE+t] = setup_in_range && table_bank_hit[t];
+  end
 
   always_comb begin
-    shadow_rdata = '0;
-    active_rdata = '0;
+    bank_word = '0;
+    bank_word[BANK_DIRECT_LOW]  = direct_word[{1'b0, setup_word[4:0]}];
+    bank_word[BANK_DIRECT_HIGH] = direct_word[{1'b1, setup_word[4:0]}];
     for (int w = 0; w < SH_WORDS; w++) begin
-      if (setup_word[5:0] == 6'(w)) begin
-        shadow_rdata = sh_shadow[w];
-        active_rdata = sh_active[w];
+      if (setup_word[4:0] == 5'(w % HALF_WORDS)) begin
+        bank_word[BANK_SHADOW_LOW+(w/HALF_WORDS)] = sh_shadow[w];
+        bank_word[BANK_ACTIVE_LOW+(w/HALF_WORDS)] = sh_active[w];
+      end
+    end
+    bank_word[BANK_UNIT] = unit_word[setup_word[3:0]];
+    for (int t = 0; t < TABLE_BANKS; t++) begin
+      bank_word[BANK_TABLE+t] = table_bank_data[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_rdata_q <= '0;
+    end else if (capture) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_rdata_q[b] <= (bank_read[b] && !pwrite) ? bank_word[b] : '0;
       end
     end
   end
 
   always_comb begin
-    setup_rdata = '0;
-    if (!pwrite) begin
-      if (setup_direct) begin
-        setup_rdata = direct_word[setup_word[5:0]];
-      end else if (setup_shadow) begin
-        setup_rdata = shadow_rdata;
-      end else if (setup_active) begin
-        setup_rdata = active_rdata;
-      end else if (setup_table) begin
-        setup_rdata = table_rdata;
-      end else if (setup_unit) begin
-        setup_rdata = unit_word[setup_word[3:0]];
-      end
+    rdata = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rdata |= bank_rdata_q[b];
     end
   end
 
@@ -159,7 +199,6 @@ module lyr_regs
   logic                  write_q;
   logic                  err_q;
   logic                  log_q;
-  logic [APB_DATA_W-1:0] rdata_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,13 +216,11 @@ module lyr_regs
       write_q <= 1'b0;
       err_q   <= 1'b0;
       log_q   <= 1'b0;
-      rdata_q <= '0;
     end else if (capture) begin
       word_q  <= setup_word;
       write_q <= pwrite;
       err_q   <= setup_err;
       log_q   <= setup_log && !pwrite;
-      rdata_q <= setup_rdata;
     end
   end
 
@@ -202,7 +239,7 @@ module lyr_regs
 
   assign pready = rst_n && ready_int;
   assign pslverr = rst_n && ready_int && (log_q ? (log_bus.err || !log_bus.ready) : err_q);
-  assign prdata = log_q ? (log_bus.ready ? log_bus.rdata : '0) : rdata_q;
+  assign prdata = log_q ? (log_bus.ready ? log_bus.rdata : '0) : rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -319,7 +356,8 @@ module lyr_regs
       .write_mask(byte_mask),
       .read_word (setup_word),
       .read_hit  (table_hit),
-      .read_data (table_rdata),
+      .bank_hit  (table_bank_hit),
+      .bank_data (table_bank_data),
       .vf        (cfg.vf),
       .safe      (cfg.safe),
       .leak      (cfg.leak),

@@ -25,6 +25,14 @@ package lyr_regs_pkg;
   localparam logic [WORD_W-1:0] TBL_ACT_BASE  = 10'h180;
   localparam logic [WORD_W-1:0] TBL_ZONE_BASE = 10'h190;
 
+  // Table read banks
+  localparam int unsigned TBANK_VF_COMPUTE = 0;
+  localparam int unsigned TBANK_VF_UNCORE  = 1;
+  localparam int unsigned TBANK_LEAK_LOW   = 2;
+  localparam int unsigned TBANK_LEAK_HIGH  = 3;
+  localparam int unsigned TBANK_SMALL      = 4;
+  localparam int unsigned TABLE_BANKS      = 5;
+
   // --------------------------------------------------------------------------
   // Direct registers, word index within 0x000 to 0x0FC
   // --------------------------------------------------------------------------

@@ -14,9 +14,10 @@ module lyr_regs_tables
     input logic [APB_DATA_W-1:0] write_data,
     input logic [APB_DATA_W-1:0] write_mask,
 
-    input  logic [    WORD_W-1:0] read_word,
-    output logic                  read_hit,
-    output logic [APB_DATA_W-1:0] read_data,
+    input  logic [           WORD_W-1:0]                 read_word,
+    output logic                                         read_hit,
+    output logic [TABLE_BANKS-1:0]                       bank_hit,
+    output logic [TABLE_BANKS-1:0][      APB_DATA_W-1:0] bank_data,
 
     output vf_table_t   [NUM_RAILS-1:0] vf,
     output cfg_safe_t                   safe,
@@ -59,6 +60,7 @@ module lyr_regs_tables
 
   assign write_kind = write_en ? kind_of(write_word) : KIND_NONE;
   assign read_kind  = kind_of(read_word);
+  assign read_hit   = (read_kind != KIND_NONE);
 
   function automatic logic [15:0] merge16(input logic [15:0] old, input logic [15:0] data,
                                           input logic [15:0] mask);
@@ -134,18 +136,29 @@ module lyr_regs_tables
   end
 
   // --------------------------------------------------------------------------
-  // Read mux
+  // Read banks
   // --------------------------------------------------------------------------
+  // Each bank of at most 32 words is read by the low address bits alone, and
+  // its hit comes from the upper bits, so the two run side by side.
   always_comb begin
-    read_hit  = 1'b1;
-    read_data = '0;
+    bank_hit  = '0;
+    bank_data = '0;
+
+    bank_hit[TBANK_VF_COMPUTE]  = (read_kind == KIND_VF) && !read_word[5];
+    bank_hit[TBANK_VF_UNCORE]   = (read_kind == KIND_VF) && read_word[5];
+    bank_hit[TBANK_LEAK_LOW]    = (read_kind == KIND_LEAK) && !read_word[5];
+    bank_hit[TBANK_LEAK_HIGH]   = (read_kind == KIND_LEAK) && read_word[5];
+    bank_hit[TBANK_SMALL]       = (read_kind == KIND_SAFE) || (read_kind == KIND_ACT) ||
+                                  (read_kind == KIND_ZONE);
+
+    bank_data[TBANK_VF_COMPUTE][15:0] = vf[RAIL_COMPUTE][read_word[4:0]];
+    bank_data[TBANK_VF_UNCORE][15:0]  = vf[RAIL_UNCORE][read_word[4:0]];
+    bank_data[TBANK_LEAK_LOW][15:0]   = leak[{1'b0, read_word[4:0]}];
+    bank_data[TBANK_LEAK_HIGH][15:0]  = leak[{1'b1, read_word[4:0]}];
     case (read_kind)
-      KIND_SAFE: read_data = safe_word;
-      KIND_VF:   read_data[15:0] = vf[read_word[5]][read_word[4:0]];
-      KIND_LEAK: read_data[15:0] = leak[read_word[5:0]];
-      KIND_ACT:  read_data[15:0] = act_weight[read_word[3:0]];
-      KIND_ZONE: read_data[ZONE_W-1:0] = zone_map[read_word[3:0]];
-      default:   read_hit = 1'b0;
+      KIND_SAFE: bank_data[TBANK_SMALL] = safe_word;
+      KIND_ACT:  bank_data[TBANK_SMALL][15:0] = act_weight[read_word[3:0]];
+      default:   bank_data[TBANK_SMALL][ZONE_W-1:0] = zone_map[read_word[3:0]];
     endcase
   end
 
