@@ -36,11 +36,6 @@ read_sdc $sdc
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-# The sequencer's safe flag selects the grant of all eight clock channels in
-# front of their issue decision. Four copies cut its fanout, because a
-# registered select would delay every grant by a cycle.
-set_register_copies -count 4 u_dvfs.u_ctrl.safe_q
-
 # The removed-bit list lets the flop census name each register that synthesis drops
 file mkdir $outdir
 synthesize -effort 2 -removed $outdir/removed.rpt
