@@ -43,6 +43,9 @@ module lyr_droop_formal
   lyr_stat_if  stat_bus ();
   lyr_event_if event_bus ();
 
+  // The log always takes the unit's events
+  assign event_bus.ready_droop = 1'b1;
+
   logic      [NUM_CLUSTERS-1:0]                 stretch_req;
   logic      [NUM_CLUSTERS-1:0][THROTTLE_W-1:0] throttle_level;
 

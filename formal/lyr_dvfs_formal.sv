@@ -91,6 +91,9 @@ module lyr_dvfs_formal
   lyr_stat_if  stat_bus ();
   lyr_event_if event_bus ();
 
+  // The log always takes the unit's events
+  assign event_bus.ready_dvfs = 1'b1;
+
   fcode_t [NUM_CLUSTERS-1:0] freq_code;
   logic   [NUM_CLUSTERS-1:0] freq_req;
   vcode_t [   NUM_RAILS-1:0] reg_vcode;

@@ -102,11 +102,15 @@ module lyr_droop
   logic   [ NUM_CLUSTERS-1:0] ev_grant;
   logic   [CLUSTER_IDX_W-1:0] ev_index;
   logic                       ev_send;
+  logic                       ev_advance;
   event_t                     ev_q;
 
   assign ev_candidates = ev_pending_q | start;
   assign ev_grant      = ev_candidates & (~ev_candidates + NUM_CLUSTERS'(1));
   assign ev_send       = (ev_candidates != '0);
+
+  // An event the log has not taken stays at the port
+  assign ev_advance    = !ev_q.valid || events.ready_droop;
 
   always_comb begin
     ev_index = '0;
@@ -119,19 +123,19 @@ module lyr_droop
     if (!rst_n) begin
       ev_pending_q <= '0;
     end else if (ev_send) begin
-      ev_pending_q <= ev_candidates & ~ev_grant;
+      ev_pending_q <= ev_candidates & ~(ev_advance ? ev_grant : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev_q <= '0;
-    end else if (ev_send) begin
+    end else if (ev_advance && ev_send) begin
       ev_q.valid <= 1'b1;
       ev_q.code  <= EV_DROOP;
       ev_q.index <= 4'(ev_index);
       ev_q.data  <= count_next[ev_index];
-    end else if (ev_q.valid) begin
+    end else if (ev_advance && ev_q.valid) begin
       ev_q <= '0;
     end
   end

@@ -432,6 +432,7 @@ module lyr_dvfs
       .slot_code (ev_code),
       .slot_index(ev_index),
       .push_data (ev_data),
+      .ready     (events.ready_dvfs),
       .ev        (events.ev_dvfs)
   );
 

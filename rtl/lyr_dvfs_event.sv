@@ -13,6 +13,7 @@ module lyr_dvfs_event
     input  logic   [NUM_SLOTS-1:0][ 7:0] slot_code,
     input  logic   [NUM_SLOTS-1:0][ 3:0] slot_index,
     input  logic   [NUM_SLOTS-1:0][15:0] push_data,
+    input  logic                         ready,
     output event_t                       ev
 );
 
@@ -25,11 +26,16 @@ module lyr_dvfs_event
   logic [NUM_SLOTS-1:0][15:0] data_q;
   logic [NUM_SLOTS-1:0]       send;
   logic [NUM_SLOTS-1:0]       accept;
+  logic                       advance;
+  event_t                     ev_q;
+
+  // An event the log has not taken stays at the port
+  assign advance = !ev_q.valid || ready;
 
   always_comb begin
     send = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (pending_q[s]) begin
+      if (pending_q[s] && advance) begin
         send    = '0;
         send[s] = 1'b1;
       end
@@ -59,7 +65,6 @@ module lyr_dvfs_event
   // Output
   // --------------------------------------------------------------------------
   event_t ev_next;
-  event_t ev_q;
 
   always_comb begin
     ev_next = '0;
@@ -76,7 +81,7 @@ module lyr_dvfs_event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev_q <= '0;
-    end else begin
+    end else if (advance) begin
       ev_q <= ev_next;
     end
   end

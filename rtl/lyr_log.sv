@@ -135,6 +135,7 @@ module lyr_log
   logic                       write_grant;
   logic                       write_valid;
   logic   [      EVENT_W-1:0] write_entry;
+  logic   [NUM_EVENT_SRC-1:0] source_ready;
   logic                       overflow;
 
   assign source_event[EVS_REGS]  = events.ev_regs;
@@ -146,7 +147,10 @@ module lyr_log
   assign source_event[EVS_DROOP] = events.ev_droop;
   assign source_event[EVS_DVFS]  = events.ev_dvfs;
 
-  lyr_log_collect u_collect (
+  lyr_log_collect #(
+      .DEPTH        (4),
+      .READY_SOURCES(NUM_EVENT_SRC'((1 << EVS_THERM) | (1 << EVS_DROOP) | (1 << EVS_DVFS)))
+  ) u_collect (
       .clk        (clk),
       .rst_n      (rst_n),
       .events     (source_event),
@@ -157,9 +161,14 @@ module lyr_log
       .write_grant(write_grant),
       .write_valid(write_valid),
       .write_entry(write_entry),
+      .ready      (source_ready),
       .drop_count (stat.log_drop_count),
       .overflow   (overflow)
   );
+
+  assign events.ready_therm = source_ready[3'(EVS_THERM)];
+  assign events.ready_droop = source_ready[3'(EVS_DROOP)];
+  assign events.ready_dvfs  = source_ready[3'(EVS_DVFS)];
 
   logic [APB_DATA_W-1:0] fifo_data;
 
@@ -230,6 +239,6 @@ module lyr_log
   assign unused_inputs = ^{cfg.enable, cfg.log_cfg.event_mask[15:NUM_EVENT_SRC], cfg.arb_cfg.mode,
                            cfg.arb_cfg.fmax, cfg.arb_cfg.fixed, cfg.arb_cfg.uncore_sel,
                            dvfs.running, tick.epoch_tick, tick.pair_phase, addr[15:12],
-                           addr[1:0]};
+                           addr[1:0], source_ready[3'(EVS_CLIMB):3'(EVS_REGS)]};
 
 endmodule

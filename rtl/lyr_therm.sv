@@ -219,6 +219,7 @@ module lyr_therm
   logic   [EV_SLOTS-1:0] ev_candidates;
   logic   [EV_SLOTS-1:0] ev_grant;
   logic                  ev_send;
+  logic                  ev_advance;
   event_t                ev_next;
   event_t                ev_q;
 
@@ -233,6 +234,9 @@ module lyr_therm
 
   assign ev_candidates = ev_pending_q | ev_request;
   assign ev_send       = (ev_candidates != '0);
+
+  // An event the log has not taken stays at the port
+  assign ev_advance    = !ev_q.valid || events.ready_therm;
 
   // The lowest kind is picked within each zone and the lowest zone among the
   // nine zone flags, which is much shallower than one carry chain over every
@@ -301,14 +305,14 @@ module lyr_therm
     if (!rst_n) begin
       ev_pending_q <= '0;
     end else if (ev_send) begin
-      ev_pending_q <= ev_candidates & ~ev_grant;
+      ev_pending_q <= ev_candidates & ~(ev_advance ? ev_grant : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev_q <= '0;
-    end else if (ev_send || ev_q.valid) begin
+    end else if (ev_advance && (ev_send || ev_q.valid)) begin
       ev_q <= ev_next;
     end
   end

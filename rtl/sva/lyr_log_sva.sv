@@ -34,8 +34,14 @@ module lyr_log_sva
     input logic [      EVENT_W-1:0] write_entry,
     input logic [      EVENT_W-1:0] head,
     input logic [NUM_EVENT_SRC-1:0] pending,
+    input logic [NUM_EVENT_SRC-1:0] queue_full,
+    input logic [NUM_EVENT_SRC-1:0][2:0] queue_level,
     input logic [NUM_EVENT_SRC-1:0] store,
     input logic [NUM_EVENT_SRC-1:0] drop,
+    input logic [NUM_EVENT_SRC-1:0] written,
+    input logic [NUM_EVENT_SRC-1:0] source_ready,
+    input logic [NUM_EVENT_SRC-1:0] ready_sources,
+    input logic [              2:0] last,
     input logic                     full
 );
 
@@ -171,38 +177,74 @@ module lyr_log_sva
   else $error("FIFO popped entry %0d differs from the one written there", read_ptr);
 
   // --------------------------------------------------------------------------
-  // Collector: every stored event is written once
+  // Collector: every stored event is written once, in order per source
   // --------------------------------------------------------------------------
-  int unsigned stored_total;
-  int unsigned written_total;
+  localparam int unsigned QUEUE_DEPTH = 4;
+
+  logic full_before;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_events) begin
-      stored_total  <= 0;
-      written_total <= 0;
+    if (!rst_n) begin
+      full_before <= 1'b0;
     end else begin
-      stored_total  <= stored_total + $countones(store);
-      written_total <= written_total + 32'(fifo_write);
+      full_before <= full;
     end
   end
 
-  a_slots_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) (stored_total - written_total) == $countones(
-      pending
-  ))
-  else
-    $error(
-        "collector holds %0d events, %0d stored and %0d written",
-        $countones(
-            pending
-        ),
-        stored_total,
-        written_total
-    );
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_source
+    int unsigned stored_total;
+    int unsigned written_total;
+    int unsigned others_written;
 
-  a_drop_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) (drop != '0) |-> (full || ((drop & pending) == drop)))
-  else $error("event dropped with room in its slot and the FIFO");
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear_events) begin
+        stored_total  <= 0;
+        written_total <= 0;
+      end else begin
+        stored_total  <= stored_total + 32'(store[s]);
+        written_total <= written_total + 32'(written[s]);
+      end
+    end
+
+    // Writes of other sources since this queue last became the one waiting
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear_events || !pending[s] || written[s]) begin
+        others_written <= 0;
+      end else if (fifo_write) begin
+        others_written <= others_written + 1;
+      end
+    end
+
+    a_queue_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (stored_total - written_total) == 32'(queue_level[s]))
+    else $error("queue %0d holds %0d events, %0d stored and %0d written", s, queue_level[s],
+                stored_total, written_total);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_level[s] <= 3'(QUEUE_DEPTH))
+    else $error("queue %0d holds %0d events", s, queue_level[s]);
+
+    a_drop_only_full_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) drop[s] |-> (queue_full[s] && !written[s]))
+    else $error("source %0d dropped an event with room in its queue", s);
+
+    // A source with a ready loses nothing while the FIFO has room
+    a_no_loss_with_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ready_sources[s] && drop[s]) |-> full_before)
+    else $error("source %0d dropped an event while the FIFO had room", s);
+
+    a_ready_means_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (source_ready[s] && queue_full[s]) |-> full_before)
+    else $error("ready of source %0d high with a full queue and room in the FIFO", s);
+
+    a_no_starvation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (pending[s] && fifo_write && !written[s]) |-> (others_written < NUM_EVENT_SRC - 1))
+    else $error("queue %0d passed over by %0d writes", s, others_written + 1);
+  end
 
   a_collector_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,26 +252,40 @@ module lyr_log_sva
   else $error("collector holds events and the FIFO has room, but nothing is written");
 
   // --------------------------------------------------------------------------
-  // Collector: lowest pending source first
+  // Collector: round robin from the source after the last one written
   // --------------------------------------------------------------------------
   logic [              3:0] written_source;
   logic [NUM_EVENT_SRC-1:0] written_onehot;
-  logic [NUM_EVENT_SRC-1:0] lowest_pending;
+  logic [              3:0] expected_source;
 
   assign written_source = write_entry[31:28];
   assign written_onehot = NUM_EVENT_SRC'(1) << written_source;
-  assign lowest_pending = pending & (~pending + NUM_EVENT_SRC'(1));
+
+  always_comb begin
+    expected_source = '0;
+    for (int step = NUM_EVENT_SRC; step >= 1; step--) begin
+      if (pending[(int'(last) + step) % NUM_EVENT_SRC]) begin
+        expected_source = 4'((int'(last) + step) % NUM_EVENT_SRC);
+      end
+    end
+  end
 
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_write |-> (written_source < 4'(NUM_EVENT_SRC)) && (written_onehot == lowest_pending))
-  else $error("source %0d written ahead of a lower pending slot", written_source);
+    fifo_write |-> (written_onehot == written) && (written_source == expected_source))
+  else $error("source %0d written where the turn gives source %0d", written_source, expected_source);
 
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
   c_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) full && (drop != '0));
+
+  c_ready_held :
+  cover property (@(posedge clk) disable iff (!rst_n) (ready_sources & ~source_ready & pending) != '0);
+
+  c_all_queues_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) pending == '1);
 
   c_pop_meets_write :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_pop && fifo_write);
@@ -266,7 +322,13 @@ bind lyr_log lyr_log_sva u_sva (
     .write_entry   (write_entry),
     .head          (u_fifo.head_q),
     .pending       (u_collect.pending_q),
+    .queue_full    (u_collect.queue_full),
+    .queue_level   (u_collect.level_q),
     .store         (u_collect.store),
     .drop          (u_collect.drop),
+    .written       (u_collect.written),
+    .source_ready  (u_collect.ready_q),
+    .ready_sources (u_collect.READY_SOURCES),
+    .last          (u_collect.last_q),
     .full          (fifo_full)
 );

@@ -54,6 +54,9 @@ module tb_dvfs;
   lyr_stat_if stat_bus ();
   lyr_event_if event_bus ();
 
+  // The log always takes the unit's events
+  assign event_bus.ready_dvfs = 1'b1;
+
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
