@@ -1121,8 +1121,8 @@ start-up, and the sequencer applies SAFE.FCODE to the grants itself in that
 state. The safe point counts as held in the cycle that follows 8 consecutive
 cycles in which it was reached and no table write completed. The 8 cycles
 cover the arbiter latency. In that cycle the start-up enters the running
-state, and RUNNING reads set from the next cycle. Every enable sets both rails to code 0.
-Clusters without a clock fault are set to the top compute ``fcode`` (of the
+state, and RUNNING reads set from the next cycle. Every enable sets both rails
+to code 0. Clusters without a clock fault are set to the top compute ``fcode`` (of the
 highest entry whose guarded code is at most 255) with an unknown VCO code.
 
 Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. In the
@@ -2571,9 +2571,10 @@ seven writes from other queues. A head refill takes at most one cycle in
 three, because each pop ends an APB transfer of at least three cycles, so the
 queue is written within 12 cycles. A source therefore loses no event while
 the FIFO has room as long as it presents at most 4 + ⌊\ *n*/12⌋ events in any
-*n* consecutive cycles. A source with a ready never loses an event while the FIFO has room: it
-can meet a full queue only in the cycle after the FIFO held 128 entries. Past
-the bound, the newest event of the full queue is dropped by rule 3.
+*n* consecutive cycles. A source with a ready can lose an event only in a
+cycle that follows one in which the FIFO held 128 entries, because only then
+is its ready high with a full queue. Past the bound, the newest event of the
+full queue is dropped by rule 3.
 
 Each dropped event adds one to LOG_DROP at the end of its cycle, so several
 drops in one cycle add their number. LOG_DROP saturates at 0xFFFF and is
