@@ -594,5 +594,9 @@ module lyr_climb
   assign climb.skip_mask    = skip_q;
   assign climb.pair_active  = pair_active_q;
   assign climb.pair_count   = pairs_q;
+  assign climb.parked       = '0;
+  assign climb.budget_cut   = 1'b0;
+  assign proxy.est_req      = 1'b0;
+  assign proxy.est_vcode    = '0;
 
 endmodule

@@ -12,6 +12,8 @@ module lyr_limit
           lyr_telem_if.limit telem,
           lyr_proxy_if.limit proxy,
           lyr_grant_if.limit grant,
+          lyr_dvfs_if.limit  dvfs,
+          lyr_climb_if.limit climb,
           lyr_limit_if.limit limit,
           lyr_stat_if.limit  stat,
           lyr_event_if.limit events

@@ -21,7 +21,9 @@ interface lyr_limit_if;
   );
 
   modport arb   (input ceiling, ceil_active);
-  modport climb (input ceiling, ceil_active, headroom, i_headroom, lambda, lambda_valid);
+  modport climb (
+    input ceiling, ceil_active, headroom, i_headroom, lambda, lambda_valid, total_pwr, window
+  );
   modport regs  (input ceiling, ceil_active, headroom, lambda, total_pwr, window, i_filt);
 
 endinterface

@@ -137,6 +137,8 @@ module lyr_pmc
     .telem  (telem_bus.limit),
     .proxy  (proxy_bus.limit),
     .grant  (grant_bus.limit),
+    .dvfs   (dvfs_bus.limit),
+    .climb  (climb_bus.limit),
     .limit  (limit_bus.limit),
     .stat   (stat_bus.limit),
     .events (event_bus.limit)

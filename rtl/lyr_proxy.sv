@@ -802,6 +802,8 @@ module lyr_proxy
   assign proxy.cal_frozen     = stale_q;
   assign proxy.scale_at_min   = scale_at_min;
   assign proxy.scale_at_max   = scale_at_max;
+  assign proxy.est_valid      = 1'b0;
+  assign proxy.est_rail       = '0;
 
   // The unit runs whether or not the controller is enabled. The outstanding
   // code is taken whether or not its command is still in flight, and the

@@ -14,12 +14,24 @@ interface lyr_proxy_if;
   logic                        scale_at_min;
   logic                        scale_at_max;
 
+  // Rail estimates at two compute voltage codes, on the climber's request
+  logic                        est_req;
+  vcode_t [1:0]                est_vcode;
+  logic                        est_valid;
+  pwr_t   [1:0]                est_rail;
+
   modport proxy (
     output rail_est_valid, rail_est, cluster_valid, cluster_pwr, scale,
-    output cal_frozen, scale_at_min, scale_at_max
+    output cal_frozen, scale_at_min, scale_at_max,
+    input  est_req, est_vcode,
+    output est_valid, est_rail
   );
   modport limit (input rail_est_valid, rail_est);
-  modport climb (input rail_est_valid, rail_est, cluster_valid, cluster_pwr);
+  modport climb (
+    input  rail_est_valid, rail_est, cluster_valid, cluster_pwr,
+    output est_req, est_vcode,
+    input  est_valid, est_rail
+  );
   modport log   (input cluster_valid, cluster_pwr);
   modport regs  (input rail_est, cluster_pwr, scale, cal_frozen, scale_at_min, scale_at_max);
 
