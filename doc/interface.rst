@@ -861,13 +861,25 @@ tie. The current headroom is ``ILIMIT − i_filt``.
 
 While enabled, at each epoch tick the limiter updates
 
-``λ ← clamp(λ + ((yt − (LIMITt − GUARDt)) >>> LAMBDA_SHIFT), LAMBDA_MIN, LAMBDA_MAX)``
+``λ ← clamp(λ + (e >>> LAMBDA_SHIFT), LAMBDA_MIN, LAMBDA_MAX)``
 
 with an arithmetic (floor) shift and the window values of the last µs before
-the tick. The clamp is min(max(sum, LAMBDA_MIN), LAMBDA_MAX), so LAMBDA_MAX
-wins if the range is empty. At a commit's epoch tick the update uses the
-LAMBDA_SHIFT, LAMBDA_MIN and LAMBDA_MAX active before the commit. While
-disabled, λ follows the present LAMBDA_MIN. λ is 0 after reset and set to LAMBDA_MIN while disabled.
+the tick. The error term is ``e = yt − (LIMITt − GUARDt)`` while the climber's
+``budget_cut`` is low in the tick cycle. While it is high there, the climber's
+step budget is cutting step-ups at a binding cap, and the term is raised to at
+least the guard band,
+
+``e = max(yt − (LIMITt − GUARDt), GUARDt)``,
+
+so that λ rises by at least GUARDt >>> LAMBDA_SHIFT each epoch, as it would
+with the tightest window at its limit, and faster when the window is higher.
+The clamp to LAMBDA_MIN and LAMBDA_MAX is the same in both cases.
+``budget_cut`` is read only in the tick cycle, so a flag that first reads
+high in the cycle after a tick counts from the next tick. The clamp is
+min(max(sum, LAMBDA_MIN), LAMBDA_MAX), so LAMBDA_MAX wins if the range is
+empty. At a commit's epoch tick the update uses the LAMBDA_SHIFT, LAMBDA_MIN
+and LAMBDA_MAX active before the commit. λ is 0 after reset. While disabled,
+λ follows the present LAMBDA_MIN and ``budget_cut`` is ignored.
 
 9.4 Frequency ceiling
 ---------------------
@@ -892,20 +904,28 @@ Condition                           Action
 Any channel hot                     Fall. The step is min(STEP_MAX, 1 + (e >>
                                     STEP_SHIFT)), where e is the largest x − (L − M)
                                     over the hot channels. An inactive ceiling
-                                    becomes active and starts from the arbiter's
-                                    highest grant without the limiter ceiling. The ceiling never goes below
+                                    becomes active and starts from the highest
+                                    held code H. The ceiling never goes below
                                     CEIL_FLOOR.
 No channel hot, any channel over    Hold.
 No channel over                     Rise by one code every RISE_US µs. When a rise
-                                    would take the ceiling above that same highest
-                                    grant, the ceiling releases instead.
+                                    would take the ceiling above the arbiter's
+                                    highest grant without the limiter ceiling, the
+                                    ceiling releases instead.
 ==================================  ===============================================
+
+H is the highest of the sequencer's held codes ``fcode_held[c]`` over the
+eight clusters (section 10.3), as they read in cycle V + 13. A held code
+that changes at the edge ending V + 13 counts with its old value. A held code is the frequency that a cluster runs at or is
+being moved to. A grant can be far above it while a rail raise waits for its
+acknowledge, and a ceiling started from that grant would spend its first falls
+above every running clock and leave the power over the cap for several µs.
 
 An inactive ceiling reads 255. The ceiling is inactive while the controller is
 disabled. Activation and release each log an event.
 
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
-ceiling, or the highest grant when the ceiling is inactive. An active ceiling
+ceiling, or H when the ceiling is inactive. An active ceiling
 falls again only when at least FALL_US µs have passed since its last fall (0
 acts as 1), and holds in the µs between. The activating fall is never held
 back, and a release restarts the count. The spacing lets a frequency cut
@@ -1653,7 +1673,9 @@ estimates plus BASE_POWER. A calibration scale, trimmed against the measured
 compute-rail power while the compute telemetry is fresh, multiplies every
 cluster estimate. The limiter takes the rail estimate in place of the
 measured compute power while the compute rail is stale (section 9.1), and the
-climber and the log take the cluster estimates.
+climber and the log take the cluster estimates. On the climber's request the
+proxy also forms two rail estimates at given compute voltage codes, which the
+climber uses to price a step across a V/F entry (section 13.7).
 
 The proxy runs whether or not CTRL.EN is set. All products are made on one
 16 × 16 multiplier, in a fixed schedule called a round that each µs tick
@@ -1686,7 +1708,9 @@ is pending for the next round.
 
 A µs tick in cycle T starts a round when no round is running. A tick that
 arrives while a round is running is ignored by the proxy. A round runs from T
-to T + 209, so every tick starts a round when CYCLES_PER_US is at least 210.
+to T + 209, or to T + 369 when it forms rail estimates (section 13.7), so
+every tick starts a round when CYCLES_PER_US is at least 370. With fewer
+cycles a round that forms estimates hides the ticks that fall before its end.
 
 In cycle T the round takes a snapshot of the inputs below. Nothing else is
 sampled at the tick.
@@ -1858,6 +1882,9 @@ Signal                      Width  Value
 ``cal_frozen``              1      Snapshot ``s`` of the latest round
 ``scale_at_min``            1      ``at_min``
 ``scale_at_max``            1      ``at_max``
+``est_valid``               1      High for one cycle, T + 372 (section 13.7)
+``est_rail[p]``             18     ``E(u)`` for the code of pass *p* of the latest
+                                   answer, from T + 372
 ==========================  =====  =================================================
 
 Every estimate is 0 after reset, until the first round replaces it. The
@@ -1899,7 +1926,69 @@ EV_CAL_BOUND event and an overrun are due in the same cycle, the bound event
 is presented, and the overrun follows in the next cycle, merged into one
 EV_OVERRUN event with any overrun of that next cycle.
 
-13.7 Same-cycle meetings
+13.7 Rail estimates
+-------------------
+
+The climber requests estimates with a one-cycle ``est_req`` and two compute
+voltage codes, ``est_vcode[0]`` and ``est_vcode[1]``. The proxy answers with a
+one-cycle ``est_valid`` and two 18-bit estimates, ``est_rail[0]`` and
+``est_rail[1]``, one for each code. The estimates are formed after the last
+step of a round, in multiplier slots that the round leaves free, from that
+round's dynamic terms ``D[c]`` and temperatures ``t[c]``. For each code *u*
+the arithmetic is that of section 13.3 with the stale-path voltage at *u*,
+
+``v(u) = min(4095, VMAP_OFFSET + ((u × VMAP_SLOPE) >> 8))``,
+
+whether the round is fresh or stale. ``Q``, ``P[c]``, the leakage point of
+``v(u)``, ``L[c]`` and ``C[c]`` follow as in section 13.3, and the estimate is
+
+``E(u) = min(2^18 − 1, BASE_POWER + Σ C[c])``.
+
+The scale is the one written in T + 209 of the same round, so the estimates
+include that round's calibration step. The round's own outputs are not
+changed, and ``cluster_valid`` and ``rail_est_valid`` do not pulse for the
+estimates.
+
+A request is pending from the cycle after ``est_req``. A round that finds a
+request pending in its cycle T + 209 forms the estimates in two passes, for
+``est_vcode[0]`` and then ``est_vcode[1]``, with the codes of the latest
+request before T + 209. Pass *p* starts in cycle U = T + 210 + 80p and reads
+its configuration as given below, with *c* the cluster.
+
+=====================  ==================================================  ===========================
+Cycle                  Step                                                Configuration read
+=====================  ==================================================  ===========================
+U                      Voltage map product of the pass's code              VMAP_SLOPE
+U + 3                  Voltage ``v(u)``                                    VMAP_OFFSET
+U + 4                  Voltage leakage point                               LEAK_V_BASE, LEAK_V_SHIFT
+U + 8 + 8c             Temperature leakage point of cluster *c*            LEAK_T_BASE, LEAK_T_SHIFT
+U + 9 + 8c             Leakage entries of cluster *c*                      LEAK0..63
+U + 24                 Estimate sum starts                                 BASE_POWER
+=====================  ==================================================  ===========================
+
+``est_valid`` is high in cycle T + 372, and ``est_rail[0]`` and
+``est_rail[1]`` change together in that cycle and hold until the next
+answer. With every tick starting a round (CYCLES_PER_US = C ≥ 370), a request
+is answered within C + 163 cycles, which is 563 cycles (1.41 µs) at the
+reset value of 400. The two passes take 84 products, the round 180 at most,
+so the multiplier makes at most 264 products in a µs.
+
+The rules below settle a request that meets other activity.
+
+- A request while one is pending replaces its codes, and one answer serves
+  both.
+- A request in T + 209 or later, while estimates are being formed, is pending
+  for the next round. The passes in progress keep their codes.
+- Stale telemetry does not change the estimates, which always take the
+  stale-path voltage, and does not delay them. The round's calibration is
+  frozen as usual, so the scale is unchanged.
+- The estimates do not depend on CTRL.EN. A pending request is kept over an
+  enable or a disable and is answered as usual.
+- A reset drops a pending request and any passes in progress. ``est_valid``
+  is low and both estimates are 0 after reset, and a request in the first
+  cycle after reset is taken.
+
+13.8 Same-cycle meetings
 ------------------------
 
 The table below gives the outcome wherever two requests meet on the proxy's
@@ -1919,16 +2008,23 @@ Commit in a running round (a skipped tick)          Later steps of the round rea
 Table write while disabled, in a running round      Later steps of the round read the new entries
 EV_CAL_BOUND and an overrun due in one cycle        Bound event first, overrun event one cycle
                                                     later
+``est_req`` in T + 208                              Served by this round
+``est_req`` in T + 209, with a request pending      The pending codes are used in this round, the
+                                                    new request is pending for the next round
+µs tick while rail estimates are being formed       Ignored, as in a running round
+Commit or table write while rail estimates are      Later steps of the passes read the new values
+being formed
 W1C of ACT_OVERRUN as an overrun sets it            The bit stays set (section 6)
 ==================================================  ==============================================
 
-13.8 Reset
+13.9 Reset
 ----------
 
 Every capture bank, pending flag and dynamic term, every estimate, the
 calibration count, the status flags, the event port and the OVERRUN counter
 are 0 after reset. The scale is 0x4000 and CAL_FROZEN is 1. No round is
-running, and the first µs tick after reset starts the first round.
+running and no rail estimate request is pending, and the first µs tick after
+reset starts the first round.
 
 14 Climber
 ==========
