@@ -2,6 +2,7 @@
 // lyr_pmc_sva.f : bound checker sources
 // ============================================================================
 // Paths are from the repository root.
+rtl/sva/lyr_enable_census.sv
 rtl/sva/lyr_timebase_sva.sv
 rtl/sva/lyr_regs_sva.sv
 rtl/sva/lyr_telem_sva.sv

@@ -13,3 +13,8 @@ lint_off -rule UNUSEDPARAM -file "*/lyr_pkg.sv"
 // links for the checkers and the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*/lyr_limit_if.sv" -match "*'lambda_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lyr_dvfs_if.sv" -match "*'trans_done'*"
+
+// The enable census totals in the bound checkers are read by the testbench
+// through the hierarchy only.
+lint_off -rule UNUSEDSIGNAL -file "*/sva/lyr_*_sva.sv" -match "*'flop_cycles*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/sva/lyr_*_sva.sv" -match "*'measured_cycles'*"

@@ -176,25 +176,18 @@ module lyr_limit_sva
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flop_cycles     <= 0;
-      flop_cycles_low <= 0;
-      measured_cycles <= 0;
-    end else if (measure_en) begin
-      flop_cycles     <= flop_cycles + 64'(GROUP_TOTAL);
-      flop_cycles_low <= flop_cycles_low + 64'(low_now);
-      measured_cycles <= measured_cycles + 64'd1;
-    end
-  end
-
-  final begin
-    if (measured_cycles != 0) begin
-      $display("METRIC limit_enable_low_pct %0.2f %% target 90",
-               100.0 * real'(flop_cycles_low) / real'(flop_cycles));
-      $display("limit register groups: %0d flops over %0d cycles", GROUP_TOTAL, measured_cycles);
-    end
-  end
+  lyr_enable_census #(
+      .UNIT ("limit"),
+      .TOTAL(GROUP_TOTAL)
+  ) u_census (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .measure_en     (measure_en),
+      .low_now        (low_now),
+      .flop_cycles    (flop_cycles),
+      .flop_cycles_low(flop_cycles_low),
+      .measured_cycles(measured_cycles)
+  );
 
   // ==========================================================================
   // Assertions

@@ -8,6 +8,7 @@
 +incdir+dv/unit/climb
 // The whole design list, so that a new climber file needs no edit here
 -f rtl/lyr_pmc.f
+rtl/sva/lyr_enable_census.sv
 rtl/sva/lyr_climb_sva.sv
 dv/tb/lyr_regmap_pkg.sv
 dv/model/lyr_model_pkg.sv
