@@ -34,6 +34,7 @@ rtl/lyr_dvfs.sv
 rtl/lyr_proxy_capture.sv
 rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
+rtl/lyr_proxy_est.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv

@@ -62,6 +62,9 @@ module lyr_proxy
   localparam step_t ST_WRITE    = 8'd209;
   localparam step_t ST_LAST     = 8'd209;
 
+  // A rail estimate pass replays steps 1 to 8 and the cluster slots
+  localparam step_t ST_PASS_LAST = 8'd203;
+
   // Offsets within the eight-cycle slot of a cluster. A product issued at
   // offset n is read at n + 3.
   localparam step_t OFF_TPOINT  = 8'd0;
@@ -126,13 +129,21 @@ module lyr_proxy
   // ==========================================================================
   // Round sequencer
   // ==========================================================================
-  step_t step_q;
-  logic  start;
-  logic  en_step;
+  step_t  step_q;
+  logic   start;
+  logic   en_step;
+  logic   round_last;
+  logic   pass_last;
+  logic   est_pending;
+  logic   est_running;
+  logic   est_pass;
+  vcode_t est_pass_vcode;
 
   // A tick that finds a round running is skipped
-  assign start   = tick.us_tick && (step_q == '0);
-  assign en_step = start || (step_q != '0);
+  assign start      = tick.us_tick && (step_q == '0);
+  assign en_step    = start || (step_q != '0);
+  assign round_last = (step_q == ST_LAST);
+  assign pass_last  = est_running && (step_q == ST_PASS_LAST);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,8 +151,12 @@ module lyr_proxy
     end else if (en_step) begin
       if (start) begin
         step_q <= 8'd1;
-      end else if (step_q == ST_LAST) begin
-        step_q <= '0;
+      end else if (round_last) begin
+        step_q <= est_pending ? 8'd1 : 8'd0;
+      end else if (est_running && (step_q == ST_Q)) begin
+        step_q <= ST_CLUSTER;
+      end else if (pass_last) begin
+        step_q <= est_pass ? 8'd0 : 8'd1;
       end else begin
         step_q <= step_q + 8'd1;
       end
@@ -199,11 +214,11 @@ module lyr_proxy
     issue_cluster = rel_issue[ACT_IDX_W+:CLUSTER_IDX_W];
     issue_count   = rel_issue[ACT_IDX_W-1:0];
     dyn_cluster   = rel_dyn[ACT_IDX_W+:CLUSTER_IDX_W];
-    take          = (step_q >= ST_TAKE) && (rel_take < step_t'(ACT_SPAN)) &&
+    take          = !est_running && (step_q >= ST_TAKE) && (rel_take < step_t'(ACT_SPAN)) &&
                     (rel_take[ACT_IDX_W-1:0] == '0);
-    act_issue     = (step_q >= ST_ISSUE) && (rel_issue < step_t'(ACT_SPAN)) &&
+    act_issue     = !est_running && (step_q >= ST_ISSUE) && (rel_issue < step_t'(ACT_SPAN)) &&
                     taken_q[issue_cluster];
-    dyn_hit       = (step_q >= ST_DYN) && (rel_dyn < step_t'(ACT_SPAN)) &&
+    dyn_hit       = !est_running && (step_q >= ST_DYN) && (rel_dyn < step_t'(ACT_SPAN)) &&
                     (rel_dyn[ACT_IDX_W-1:0] == '0) && taken_q[dyn_cluster];
   end
 
@@ -322,7 +337,7 @@ module lyr_proxy
     operand_b = '0;
     if (step_q == ST_VMAP) begin
       issue     = 1'b1;
-      operand_a = MUL_W'(vcode_q);
+      operand_a = est_running ? MUL_W'(est_pass_vcode) : MUL_W'(vcode_q);
       operand_b = cfg.proxy_cfg.vmap_slope;
     end
     if (step_q == ST_SQUARE) begin
@@ -458,7 +473,7 @@ module lyr_proxy
     if (!rst_n) begin
       volt_q <= '0;
     end else if (en_volt) begin
-      if (!stale_q) begin
+      if (!stale_q && !est_running) begin
         volt_q <= vmed_q;
       end else if (vmap_sum[MUL_W:SAMPLE_W] != '0) begin
         volt_q <= '1;
@@ -662,7 +677,7 @@ module lyr_proxy
   assign est_next = scaled[PROD_W] ? PWR_MAX : scaled[14+:PWR_W];
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_est
-    assign en_est[c] = est_hit && (est_cluster == CLUSTER_IDX_W'(c));
+    assign en_est[c] = est_hit && !est_running && (est_cluster == CLUSTER_IDX_W'(c));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -732,6 +747,31 @@ module lyr_proxy
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Rail estimates at requested codes
+  // --------------------------------------------------------------------------
+  logic         est_valid;
+  pwr_t [1:0]   est_rail;
+
+  lyr_proxy_est u_est (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .est_req    (proxy.est_req),
+      .est_vcode  (proxy.est_vcode),
+      .est_valid  (est_valid),
+      .est_rail   (est_rail),
+      .round_last (round_last),
+      .pass_last  (pass_last),
+      .pending    (est_pending),
+      .running    (est_running),
+      .pass       (est_pass),
+      .pass_vcode (est_pass_vcode),
+      .est_hit    (est_hit),
+      .est_cluster(est_cluster),
+      .est_value  (est_next),
+      .base_power (cfg.proxy_cfg.base_power)
+  );
+
   // ==========================================================================
   // Calibration
   // ==========================================================================
@@ -744,7 +784,7 @@ module lyr_proxy
   lyr_proxy_cal u_cal (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clamp      (step_q == ST_CLAMP),
+      .clamp      ((step_q == ST_CLAMP) && !est_running),
       .sample     (step_q == ST_SAMPLE),
       .compare    (step_q == ST_COMPARE),
       .form       (step_q == ST_FORM),
@@ -802,8 +842,8 @@ module lyr_proxy
   assign proxy.cal_frozen     = stale_q;
   assign proxy.scale_at_min   = scale_at_min;
   assign proxy.scale_at_max   = scale_at_max;
-  assign proxy.est_valid      = 1'b0;
-  assign proxy.est_rail       = '0;
+  assign proxy.est_valid      = est_valid;
+  assign proxy.est_rail       = est_rail;
 
   // The unit runs whether or not the controller is enabled. The outstanding
   // code is taken whether or not its command is still in flight, and the

@@ -21,6 +21,10 @@ module lyr_proxy_sva
     input logic    [NUM_CLUSTERS-1:0]  overrun,
     input logic                        irq,
     input logic    [              7:0] issue_sources,
+    input logic                        est_req,
+    input logic                        est_valid,
+    input logic                        est_pending,
+    input logic                        est_running,
 
     // Register group enables
     input logic [NUM_CLUSTERS-1:0] en_bank,
@@ -61,7 +65,17 @@ module lyr_proxy_sva
     input logic                    en_overrun_count,
     input logic                    en_irq,
     input logic                    en_event,
-    input logic                    en_held
+    input logic                    en_held,
+    input logic                    en_request,
+    input logic                    en_run,
+    input logic                    en_codes,
+    input logic                    en_value_tag,
+    input logic                    en_value,
+    input logic                    en_sum_tag,
+    input logic                    en_sum,
+    input logic                    en_first,
+    input logic                    en_answer,
+    input logic                    en_valid
 );
 
   // ==========================================================================
@@ -70,7 +84,7 @@ module lyr_proxy_sva
   // The widths below add up to every flop of lyr_proxy and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added
   // to the unit must be added here too.
-  localparam int unsigned NUM_SCALAR = 36;
+  localparam int unsigned NUM_SCALAR = 46;
 
   // verilog_format: off
   localparam int unsigned W_BANK          = NUM_ACT * ACT_W;
@@ -112,6 +126,16 @@ module lyr_proxy_sva
   localparam int unsigned W_IRQ           = 1;
   localparam int unsigned W_EVENT         = 1 + 1 + CLUSTER_IDX_W + 16;
   localparam int unsigned W_HELD          = NUM_CLUSTERS;
+  localparam int unsigned W_REQUEST       = 1 + 2 * VCODE_W;
+  localparam int unsigned W_RUN           = 2;
+  localparam int unsigned W_CODES         = 2 * VCODE_W;
+  localparam int unsigned W_VALUE_TAG     = 4;
+  localparam int unsigned W_VALUE         = PWR_W;
+  localparam int unsigned W_SUM_TAG       = 3;
+  localparam int unsigned W_SUM           = PWR_W + 4;
+  localparam int unsigned W_FIRST         = PWR_W;
+  localparam int unsigned W_ANSWER        = 2 * PWR_W;
+  localparam int unsigned W_VALID         = 1;
   // verilog_format: on
 
   localparam int unsigned SCALAR_W[NUM_SCALAR] = '{
@@ -150,12 +174,32 @@ module lyr_proxy_sva
       W_OVERRUN_COUNT,
       W_IRQ,
       W_EVENT,
-      W_HELD
+      W_HELD,
+      W_REQUEST,
+      W_RUN,
+      W_CODES,
+      W_VALUE_TAG,
+      W_VALUE,
+      W_SUM_TAG,
+      W_SUM,
+      W_FIRST,
+      W_ANSWER,
+      W_VALID
   };
 
   logic [NUM_SCALAR-1:0] scalar_en;
 
   assign scalar_en = {
+    en_valid,
+    en_answer,
+    en_first,
+    en_sum,
+    en_sum_tag,
+    en_value,
+    en_value_tag,
+    en_codes,
+    en_run,
+    en_request,
     en_held,
     en_event,
     en_irq,
@@ -309,6 +353,30 @@ module lyr_proxy_sva
   ) == ST_WRITE))
   else $error("scale changed outside its two round steps");
 
+  // Rail estimates
+  localparam logic [7:0] ST_LAST = 8'd209;
+
+  a_est_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid |=> !est_valid)
+  else $error("est_valid high for more than one cycle");
+
+  a_est_after_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((step == ST_LAST) && est_pending) |-> ##163 est_valid)
+  else $error("rail estimates not answered 163 cycles after the round's last step");
+
+  a_est_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid |-> $past(est_running, 3))
+  else $error("est_valid with no estimate passes");
+
+  a_est_no_round_step :
+  assert property (@(posedge clk) disable iff (!rst_n) est_running |-> (step <= 8'd203))
+  else $error("estimate pass reached round step %0d", step);
+
+  a_est_request_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> est_pending)
+  else $error("rail estimate request not pending");
+
   a_overrun_counts :
   assert property (@(posedge clk) disable iff (!rst_n) (overrun != '0) && (overrun_count != '1)
                    |=> (overrun_count > $past(overrun_count)))
@@ -338,6 +406,15 @@ module lyr_proxy_sva
 
   c_scale_at_max :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(at_max));
+
+  c_est_request_while_running :
+  cover property (@(posedge clk) disable iff (!rst_n) est_req && est_running);
+
+  c_est_request_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) est_req && est_pending && !est_running);
+
+  c_est_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) est_running && stale);
 
 endmodule
 
@@ -397,5 +474,19 @@ bind lyr_proxy lyr_proxy_sva u_sva (
     .en_overrun_count(u_event.en_overrun_count),
     .en_irq          (u_event.en_irq),
     .en_event        (u_event.en_event),
-    .en_held         (u_event.en_held)
+    .en_held         (u_event.en_held),
+    .est_req         (proxy.est_req),
+    .est_valid       (proxy.est_valid),
+    .est_pending     (est_pending),
+    .est_running     (est_running),
+    .en_request      (u_est.en_request),
+    .en_run          (u_est.en_run),
+    .en_codes        (u_est.en_codes),
+    .en_value_tag    (u_est.en_value_tag),
+    .en_value        (u_est.en_value),
+    .en_sum_tag      (u_est.en_sum_tag),
+    .en_sum          (u_est.en_sum),
+    .en_first        (u_est.en_first),
+    .en_answer       (u_est.en_answer),
+    .en_valid        (u_est.en_valid)
 );
