@@ -1108,6 +1108,280 @@ task automatic test_proxy_random(input int seed);
 endtask
 
 // ============================================================================
+// Rail estimates on request
+// ============================================================================
+// The rules of the request, the passes and the answer are followed here from
+// the specification, and each answer is formed from the model's dynamic
+// terms, temperatures, scale and tables after the round that serves it.
+localparam int PRX_EST_LATENCY = 372;
+localparam int PRX_EST_LAST    = 209;
+localparam int PRX_EST_PASSES  = 369;
+
+bit     prx_est_req;
+vcode_t [1:0] prx_est_code;
+bit     prx_est_check_on;
+bit     prx_est_pending;
+int     prx_est_codes  [2];
+int     prx_est_used   [2];
+longint prx_est_round;
+longint prx_est_round_end;
+longint prx_est_answer_at;
+longint prx_est_form_at;
+int     prx_est_expected [2];
+int     prx_est_answers;
+int     prx_est_served_stale;
+logic [PWR_W-1:0] prx_est_last [2];
+
+initial begin
+  prx_est_req      = 1'b0;
+  prx_est_code     = '0;
+  prx_est_check_on = 1'b0;
+  prx_est_answers  = 0;
+  prx_est_served_stale = 0;
+end
+
+function automatic int prx_est_estimate(input int code);
+  proxy_config cfg;
+  longint      mapped;
+  longint      q;
+  longint      sum;
+  int          v;
+  int          v_point;
+  int          v_frac;
+  int          t_point;
+  int          t_frac;
+  int          i1;
+  int          j1;
+  int          la;
+  int          lb;
+  int          leakage;
+  longint      p;
+  longint      product;
+  cfg    = prx_model.cfg;
+  mapped = longint'(cfg.vmap_offset) + ((longint'(code) * longint'(cfg.vmap_slope)) >> 8);
+  v      = (mapped > 4095) ? 4095 : int'(mapped);
+  q      = ((longint'(v) << 4) * (longint'(v) << 4)) >> 16;
+  proxy_model::place(v, cfg.leak_v_base, cfg.leak_v_shift, v_point, v_frac);
+  i1  = (v_point < 7) ? v_point + 1 : 7;
+  sum = longint'(cfg.base_power);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    proxy_model::place(prx_model.snap_temp[c], cfg.leak_t_base, cfg.leak_t_shift, t_point, t_frac);
+    j1      = (t_point < 7) ? t_point + 1 : 7;
+    la      = proxy_model::lerp(prx_model.leak[8 * v_point + t_point],
+                                prx_model.leak[8 * v_point + j1], t_frac);
+    lb      = proxy_model::lerp(prx_model.leak[8 * i1 + t_point], prx_model.leak[8 * i1 + j1],
+                                t_frac);
+    leakage = proxy_model::lerp(la, lb, v_frac);
+    p       = (longint'(prx_model.dyn[c]) * q) >> 16;
+    product = ((p + longint'(leakage)) * longint'(prx_model.scale)) >> 14;
+    sum    += (product > longint'(PWR_MAX)) ? longint'(PWR_MAX) : product;
+  end
+  return (sum > longint'(PWR_MAX)) ? int'(PWR_MAX) : int'(sum);
+endfunction
+
+function automatic void prx_est_clear();
+  prx_est_pending   = 1'b0;
+  prx_est_round     = -1;
+  prx_est_round_end = -1;
+  prx_est_answer_at = -1;
+  prx_est_form_at   = -1;
+  prx_est_last      = '{default: '0};
+endfunction
+
+always @(posedge clk) begin
+  longint n;
+  bit     tick;
+  bit     request;
+  bit     answer;
+  if (rst_n !== 1'b1) begin
+    prx_est_clear();
+  end else if (prx_est_check_on) begin
+    n       = current_cycle() - 1;
+    tick    = (u_dut.tick_bus.us_tick === 1'b1);
+    request = (u_dut.proxy_bus.est_req === 1'b1);
+    answer  = (u_dut.proxy_bus.est_valid === 1'b1);
+
+    if (tick && n > prx_est_round_end) begin
+      prx_est_round     = n;
+      prx_est_round_end = n + PRX_EST_LAST;
+    end
+    if (prx_est_round >= 0 && n == prx_est_round + PRX_EST_LAST && prx_est_pending) begin
+      prx_est_used      = prx_est_codes;
+      prx_est_answer_at = prx_est_round + PRX_EST_LATENCY;
+      prx_est_form_at   = prx_est_round + PRX_EST_LAST + 6;
+      prx_est_round_end = prx_est_round + PRX_EST_PASSES;
+      prx_est_pending   = 1'b0;
+      if (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1) prx_est_served_stale++;
+    end
+    if (request) begin
+      prx_est_pending  = 1'b1;
+      prx_est_codes[0] = int'(u_dut.proxy_bus.est_vcode[0]);
+      prx_est_codes[1] = int'(u_dut.proxy_bus.est_vcode[1]);
+    end
+
+    if (n == prx_est_form_at) begin
+      for (int p = 0; p < 2; p++) prx_est_expected[p] = prx_est_estimate(prx_est_used[p]);
+    end
+
+    if (answer != (n == prx_est_answer_at)) begin
+      prx_mismatch($sformatf("cycle %0d: est_valid %0b, answer expected in cycle %0d", n, answer,
+                             prx_est_answer_at));
+    end
+    if (n == prx_est_answer_at) begin
+      for (int p = 0; p < 2; p++) begin
+        if (u_dut.proxy_bus.est_rail[p] !== pwr_t'(prx_est_expected[p])) begin
+          prx_mismatch($sformatf("cycle %0d: est_rail[%0d] %0d at code %0d, expected %0d", n, p,
+                                 u_dut.proxy_bus.est_rail[p], prx_est_used[p],
+                                 prx_est_expected[p]));
+        end
+        prx_est_last[p] = pwr_t'(prx_est_expected[p]);
+      end
+      prx_est_answers++;
+    end else if (u_dut.proxy_bus.est_rail[0] !== prx_est_last[0] ||
+                 u_dut.proxy_bus.est_rail[1] !== prx_est_last[1]) begin
+      prx_mismatch($sformatf("cycle %0d: est_rail moved to %0d, %0d without an answer", n,
+                             u_dut.proxy_bus.est_rail[0], u_dut.proxy_bus.est_rail[1]));
+      prx_est_last[0] = u_dut.proxy_bus.est_rail[0];
+      prx_est_last[1] = u_dut.proxy_bus.est_rail[1];
+    end
+  end
+end
+
+// One request, high in the cycle that starts at the present edge
+task automatic prx_est_pulse(input int code0, input int code1);
+  prx_est_req     <= 1'b1;
+  prx_est_code[0] <= vcode_t'(code0);
+  prx_est_code[1] <= vcode_t'(code1);
+  @(posedge clk);
+  prx_est_req <= 1'b0;
+endtask
+
+// Returns at the edge that starts cycle T + offset of the next round's tick
+task automatic prx_est_at(input int offset);
+  do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
+  repeat (offset - 1) @(posedge clk);
+endtask
+
+task automatic prx_est_request_at(input int offset, input int code0, input int code1);
+  prx_est_at(offset);
+  prx_est_pulse(code0, code1);
+endtask
+
+task automatic prx_est_settle();
+  wait_us(3);
+endtask
+
+task automatic test_proxy_rail_estimates();
+  proxy_config normal;
+  proxy_config wide;
+  real         low_pct;
+  int          answers;
+  int          offsets [] = '{1, 2, 100, 207, 208, 209, 210, 250, 369, 370, 399};
+
+  prx_setup("dv/tests/cases/prx_steady.scn");
+  force u_dut.proxy_bus.est_req      = prx_est_req;
+  force u_dut.proxy_bus.est_vcode = prx_est_code;
+  prx_est_check_on = 1'b1;
+  prx_wait_rounds(50);
+
+  // One request at each position in the µs
+  foreach (offsets[k]) begin
+    prx_est_request_at(offsets[k], 120 + k, 200 - k);
+    prx_est_settle();
+  end
+
+  // A second request while one is pending replaces its codes
+  prx_est_request_at(20, 90, 140);
+  prx_est_at(150 - 20);
+  prx_est_pulse(100, 160);
+  prx_est_settle();
+
+  // Requests in T + 208 and T + 209: served by this round and the next
+  prx_est_request_at(208, 130, 170);
+  prx_est_pulse(131, 171);
+  prx_est_settle();
+
+  // Requests in T + 209 with one pending, and during the passes
+  prx_est_request_at(100, 60, 250);
+  repeat (108) @(posedge clk);
+  prx_est_pulse(61, 251);
+  repeat (60) @(posedge clk);
+  prx_est_pulse(62, 252);
+  prx_est_settle();
+
+  // Back to back, one every cycle for a while
+  prx_est_at(180);
+  for (int k = 0; k < 40; k++) prx_est_pulse(k, 255 - k);
+  prx_est_settle();
+
+  // Stale compute telemetry
+  u_plant.u_sense_compute.muted = 1'b1;
+  do @(posedge clk); while (u_dut.telem_bus.stale[RAIL_COMPUTE] !== 1'b1);
+  for (int k = 0; k < 6; k++) begin
+    prx_est_request_at($urandom_range(1, 399), $urandom_range(255), $urandom_range(255));
+    prx_est_settle();
+  end
+  u_plant.u_sense_compute.muted = 1'b0;
+  prx_wait_rounds(20);
+
+  // The map saturates at 4095
+  normal           = prx_cfg.copy();
+  wide             = prx_cfg.copy();
+  wide.vmap_offset = 3900;
+  prx_commit(wide, pwr_cfg);
+  prx_est_request_at(50, 0, 255);
+  prx_est_settle();
+  prx_commit(normal, pwr_cfg);
+
+  // Random positions and gaps
+  for (int k = 0; k < 40; k++) begin
+    repeat ($urandom_range(1, 900)) @(posedge clk);
+    prx_est_pulse($urandom_range(255), $urandom_range(255));
+  end
+  prx_est_settle();
+
+  // Enables with one request every 20 µs, the shortest pair
+  u_dut.u_proxy.u_sva.measure_en = 1'b1;
+  for (int k = 0; k < 10; k++) begin
+    prx_est_request_at($urandom_range(1, 399), $urandom_range(255), $urandom_range(255));
+    wait_us(19);
+  end
+  u_dut.u_proxy.u_sva.measure_en = 1'b0;
+  low_pct = 100.0 * real'(u_dut.u_proxy.u_sva.flop_cycles_low) /
+            real'(u_dut.u_proxy.u_sva.flop_cycles);
+  $display("METRIC proxy_est_enable_low_pct %0.2f %% target 90", low_pct);
+  if (low_pct < 90.0) error("proxy enables low below 90% with rail estimates");
+
+  // Reset with passes running and a request pending, then a request in the
+  // first cycle after reset
+  answers = prx_est_answers;
+  prx_est_request_at(100, 10, 20);
+  repeat (120) @(posedge clk);
+  prx_est_pulse(11, 21);
+  repeat (20) @(posedge clk);
+  prx_monitor_on = 1'b0;
+  prx_limit_on   = 1'b0;
+  // A two-cycle reset trips the median and window checks of the telemetry
+  // and limiter checkers, whose $past reaches back across the reset, so the
+  // reset here is three cycles or longer
+  reset_dut($urandom_range(3, RESET_CYCLES));
+  prx_est_pulse(33, 44);
+  u_plant.u_invariants.forget_outstanding();
+  prx_monitor_on = 1'b1;
+  prx_est_settle();
+  if (prx_est_answers != answers + 1) begin
+    error($sformatf("%0d answers around the reset, expected one", prx_est_answers - answers));
+  end
+
+  release u_dut.proxy_bus.est_req;
+  release u_dut.proxy_bus.est_vcode;
+  note($sformatf("rail estimates: %0d answers, %0d served while stale", prx_est_answers,
+                 prx_est_served_stale));
+  if (prx_est_served_stale == 0) error("no rail estimate served while stale");
+  prx_finish_checks(150);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_proxy_test(input string name, output bit found);
@@ -1123,6 +1397,7 @@ task automatic run_proxy_test(input string name, output bit found);
     "proxy_dropout":               test_proxy_dropout();
     "proxy_scale_bounds":          test_proxy_scale_bounds();
     "proxy_table_refused":         test_proxy_table_refused();
+    "proxy_rail_estimates":        test_proxy_rail_estimates();
     default: begin
       if ($sscanf(name, "proxy_random_%d", seed) == 1) test_proxy_random(seed);
       else found = 1'b0;
