@@ -591,6 +591,8 @@ module lyr_limit
   logic [  STEP_W-1:0]               fall_step_q;
   logic                              any_hot_q;
   logic                              any_over_q;
+  fcode_t                            held_max;
+  fcode_t                            held_max_q;
 
   assign en_step = (phase_q == PH_STEP);
 
@@ -617,15 +619,27 @@ module lyr_limit
     end
   end
 
+  // Highest held code, where an inactive ceiling starts
+  always_comb begin
+    held_max = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (dvfs.fcode_held[c] > held_max) begin
+        held_max = dvfs.fcode_held[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fall_step_q <= '0;
       any_hot_q   <= 1'b0;
       any_over_q  <= 1'b0;
+      held_max_q  <= '0;
     end else if (en_step) begin
       fall_step_q <= fall_step;
       any_hot_q   <= |hot;
       any_over_q  <= |over_q;
+      held_max_q  <= held_max;
     end
   end
 
@@ -657,7 +671,7 @@ module lyr_limit
   assign fall_last = (cfg.limit_cfg.ceil_fall_us == '0) ? RISE_W'(0)
                                                        : cfg.limit_cfg.ceil_fall_us - RISE_W'(1);
   assign fall_due = (fall_count_q >= fall_last);
-  assign fall_base = ceil_active_q ? ceiling_q : grant.grant_max;
+  assign fall_base = ceil_active_q ? ceiling_q : held_max_q;
   assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step_q);
   assign fall_code = (fall_raw[FCODE_W] || (fall_raw[FCODE_W-1:0] < cfg.limit_cfg.ceil_floor))
                      ? cfg.limit_cfg.ceil_floor : fall_raw[FCODE_W-1:0];
@@ -757,10 +771,15 @@ module lyr_limit
   logic                       lambda_load;
 
   logic        [ GUARD_W-1:0] tight_guard;
+  yl_t                        excess;
 
   assign tight_guard     = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
                          : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
   assign en_term = tick.epoch_tick && enabled;
+
+  // While the climber's budget cuts step-ups, the term is at least the guard
+  // band, as if the tightest window sat at its limit
+  assign excess = (climb.budget_cut && worst_yl_q[YL_W-1]) ? '0 : worst_yl_q;
   assign en_sum = lambda_stage_q[0];
   assign lambda_load = lambda_stage_q[1] && enabled;
   assign en_lambda = lambda_load || (!enabled && (lambda_q != cfg.limit_cfg.lambda_min));
@@ -785,7 +804,7 @@ module lyr_limit
       lambda_low_q   <= '0;
       lambda_high_q  <= '0;
     end else if (en_term) begin
-      term_q <= TERM_W'(worst_yl_q) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
+      term_q <= TERM_W'(excess) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
       lambda_shift_q <= cfg.limit_cfg.lambda_shift;
       lambda_low_q   <= (cfg.limit_cfg.lambda_min > cfg.limit_cfg.lambda_max)
                         ? cfg.limit_cfg.lambda_max : cfg.limit_cfg.lambda_min;

@@ -27,6 +27,8 @@ module lyr_limit_sva
     input sample_t                        iovershoot,
     input logic    [NUM_WINDOWS-1:0][9:0] sample_count,
     input logic                           restart,
+    input fcode_t                         held_max,
+    input logic                           budget_cut,
 
     // Register group enables
     input logic                 en_proxy,
@@ -80,7 +82,7 @@ module lyr_limit_sva
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
   localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
-  localparam int unsigned W_STEP         = 4 + 1 + 1;
+  localparam int unsigned W_STEP         = 4 + 1 + 1 + FCODE_W;
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
@@ -313,6 +315,33 @@ module lyr_limit_sva
   ) |-> ((sample_count == '0) && restart))
   else $error("window interval not restarted by a commit");
 
+  // An inactive ceiling starts below the highest held code
+  a_start_from_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(ceil_active) |-> ((ceiling < $past(held_max)) || (ceiling == ceil_floor)))
+  else $error("ceiling started at %0d, highest held code %0d", ceiling, $past(held_max));
+
+  // λ never falls at a tick that found the budget cutting step-ups, unless
+  // the clamp pulls it down to LAMBDA_MAX
+  logic    budget_at_tick;
+  lambda_t lambda_at_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget_at_tick <= 1'b0;
+      lambda_at_tick <= '0;
+    end else if (epoch_tick) begin
+      budget_at_tick <= budget_cut && enable;
+      lambda_at_tick <= lambda;
+    end
+  end
+
+  a_lambda_rises_on_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lambda_valid && budget_at_tick && (tick_min <= tick_max) && (lambda_at_tick <= tick_max))
+    |-> (lambda >= lambda_at_tick))
+  else $error("lambda fell from %0d to %0d with the budget cutting", lambda_at_tick, lambda);
+
   // Ticks are at least 20 cycles apart, so no power finds the sequence busy
   a_power_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> (phase == '0))
@@ -342,6 +371,9 @@ module lyr_limit_sva
   c_commit_restart :
   cover property (@(posedge clk) disable iff (!rst_n) commit && (sample_count != '0));
 
+  c_lambda_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && budget_at_tick);
+
   c_slow_window :
   cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
 
@@ -370,6 +402,8 @@ bind lyr_limit lyr_limit_sva u_sva (
     .iovershoot     (iovershoot_q),
     .sample_count   (sample_count_q),
     .restart        (restart_q),
+    .held_max       (held_max_q),
+    .budget_cut     (climb.budget_cut),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),
