@@ -1205,6 +1205,92 @@ task automatic test_lambda_commit_uses_old_settings();
   pwr_finish_checks(300);
 endtask
 
+// λ while the climber's budget cuts step-ups. Every limit sits far above the
+// power, so without the flag λ stays at its minimum. The flag is driven over
+// whole epochs, in the tick cycle alone and in the cycle after a tick alone.
+// The model has no term for the flag, so each expected λ is formed here from
+// the model's window error and written back into the model.
+bit pwr_budget_cut;
+
+initial pwr_budget_cut = 1'b0;
+
+task automatic test_lambda_budget_cut();
+  power_config settings;
+  int          period;
+  int          mode;
+  bit          sampled;
+  int          guard;
+  longint      error_value;
+  int          expected;
+  int          rises;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(200);
+
+  settings = pwr_cfg.copy();
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    settings.limit[w] = 2 * pwr_model.total_pwr;
+    settings.guard[w] = 512 + 256 * w;
+  end
+  settings.lambda_shift = 1;
+  settings.lambda_min   = 'h0010;
+  settings.lambda_max   = 'h2000;
+  pwr_commit(settings);
+  pwr_wait_epoch();
+  pwr_expect_lambda('h0010, "limits far above the power");
+
+  force u_dut.climb_bus.budget_cut = pwr_budget_cut;
+  period = int'(PWR_EPOCH_US * CYCLES_PER_US);
+  rises  = 0;
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+
+  // Each pass starts in the cycle after a tick, drives the flag for the next
+  // tick and checks the update of the tick just passed
+  sampled = 1'b0;
+  for (int k = 0; k <= 24; k++) begin
+    mode = (k >= 24) ? 0 : (k < 4) ? 1 : (k < 8) ? 0 : $urandom_range(3);
+    pwr_budget_cut <= (mode == 1) || (mode == 3);
+    @(posedge clk);
+    if (mode == 3) pwr_budget_cut <= 1'b0;
+
+    // The model has taken the tick by the second cycle after it
+    @(posedge clk);
+    if (k > 0) begin
+      guard       = pwr_model.cfg.guard[pwr_model.tightest];
+      error_value = pwr_model.lambda_error;
+      if (sampled && error_value < longint'(guard)) error_value = longint'(guard);
+      expected = power_model::lambda_next(pwr_model.lambda_base, error_value,
+                                          pwr_model.cfg.lambda_shift, pwr_model.cfg.lambda_min,
+                                          pwr_model.cfg.lambda_max);
+      pwr_model.lambda = expected;
+      if (expected > pwr_model.lambda_base) rises++;
+      wait_cycles(4);
+      if (int'(u_dut.limit_bus.lambda) != expected) begin
+        error($sformatf("tick %0d, flag sampled %0b: lambda 0x%04h, expected 0x%04h", k, sampled,
+                        u_dut.limit_bus.lambda, expected));
+      end
+      repeat (period - 7) @(posedge clk);
+    end else begin
+      repeat (period - 3) @(posedge clk);
+    end
+    if (k == 24) break;
+
+    // Now at the start of the tick cycle
+    if (mode == 2) pwr_budget_cut <= 1'b1;
+    @(posedge clk);
+    if (mode == 2) pwr_budget_cut <= 1'b0;
+    if (u_dut.tick_bus.epoch_tick !== 1'b1) error("epoch tick not where expected");
+    sampled = (mode == 1) || (mode == 2);
+  end
+
+  pwr_budget_cut <= 1'b0;
+  @(posedge clk);
+  release u_dut.climb_bus.budget_cut;
+  note($sformatf("lambda rose at %0d of 24 ticks", rises));
+  if (rises < 4) error("lambda did not rise under the budget flag");
+  pwr_finish_checks(400);
+endtask
+
 // Drives an overcurrent pin high from the middle of cycle 0 and reads one
 // register whose setup phase is in cycle setup_cycle. The registered alert,
 // the overcurrent ceiling flag and irq are sampled in cycles 0 to 4.
@@ -1699,6 +1785,7 @@ task automatic run_power_test(input string name, output bit found);
     "ceiling_start_release":         test_ceiling_start_release();
     "limit_overshoot_cleared_on_disable": test_limit_overshoot_cleared_on_disable();
     "lambda_commit_uses_old_settings": test_lambda_commit_uses_old_settings();
+    "lambda_budget_cut":               test_lambda_budget_cut();
     "oc_irq_timing":                 test_oc_irq_timing();
     "cycles_per_us_floor":           test_cycles_per_us_floor();
     "window_restart_on_commit":      test_window_restart_on_commit();
