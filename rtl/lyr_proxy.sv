@@ -121,9 +121,10 @@ module lyr_proxy
     return (b >= a) ? (b - a) : (a - b);
   endfunction
 
-  // One interpolation, truncated toward its first point
-  function automatic leak_t lerp(input leak_t a, input leak_t b, input leak_t part);
-    return (b >= a) ? (a + part) : (a - part);
+  // One interpolation, truncated toward its first point. The direction is
+  // registered with the product, so that no compare sits in front of the add.
+  function automatic leak_t lerp(input leak_t a, input logic up, input leak_t part);
+    return up ? (a + part) : (a - part);
   endfunction
 
   // ==========================================================================
@@ -203,19 +204,39 @@ module lyr_proxy
   logic [CLUSTER_IDX_W-1:0] dyn_cluster;
   logic [NUM_CLUSTERS-1:0]  taken_q;
 
+  // The take is decoded a step ahead and registered, because the overrun
+  // count behind it needs the whole cycle. A round's step after ST_TAKE - 1
+  // is always the next one.
+  logic                     take_q;
+  logic [CLUSTER_IDX_W-1:0] take_cluster_q;
+  logic                     take_next;
+  step_t                    rel_before;
+
+  assign rel_before = step_q - (ST_TAKE - 8'd1);
+  assign take_next  = !est_running && (step_q >= ST_TAKE - 8'd1) &&
+                      (rel_before < step_t'(ACT_SPAN)) && (rel_before[ACT_IDX_W-1:0] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q         <= 1'b0;
+      take_cluster_q <= '0;
+    end else if (en_step) begin
+      take_q         <= take_next;
+      take_cluster_q <= rel_before[ACT_IDX_W+:CLUSTER_IDX_W];
+    end
+  end
+
+  assign take         = take_q;
+  assign take_cluster = take_cluster_q;
+
   always_comb begin
-    step_t rel_take;
     step_t rel_issue;
     step_t rel_dyn;
-    rel_take      = step_q - ST_TAKE;
     rel_issue     = step_q - ST_ISSUE;
     rel_dyn       = step_q - ST_DYN;
-    take_cluster  = rel_take[ACT_IDX_W+:CLUSTER_IDX_W];
     issue_cluster = rel_issue[ACT_IDX_W+:CLUSTER_IDX_W];
     issue_count   = rel_issue[ACT_IDX_W-1:0];
     dyn_cluster   = rel_dyn[ACT_IDX_W+:CLUSTER_IDX_W];
-    take          = !est_running && (step_q >= ST_TAKE) && (rel_take < step_t'(ACT_SPAN)) &&
-                    (rel_take[ACT_IDX_W-1:0] == '0);
     act_issue     = !est_running && (step_q >= ST_ISSUE) && (rel_issue < step_t'(ACT_SPAN)) &&
                     taken_q[issue_cluster];
     dyn_hit       = !est_running && (step_q >= ST_DYN) && (rel_dyn < step_t'(ACT_SPAN)) &&
@@ -330,50 +351,49 @@ module lyr_proxy
 
   assign est_sum = {1'b0, p_q} + {1'b0, leak_q};
 
-  // The schedule gives each cycle at most one product
+  // The schedule gives each cycle at most one product, so the operands are
+  // merged by AND-OR rather than through a priority chain
+  localparam int unsigned NUM_SOURCES = 8;
+
+  logic     [NUM_SOURCES-1:0] source_hit;
+  operand_t [NUM_SOURCES-1:0] source_a;
+  operand_t [NUM_SOURCES-1:0] source_b;
+
+  assign source_hit = {
+    est_mul_hit,
+    lv_mul_hit,
+    p_mul_hit,
+    lb_mul_hit,
+    la_mul_hit,
+    act_issue,
+    (step_q == ST_SQUARE),
+    (step_q == ST_VMAP)
+  };
+
+  assign source_a[0] = est_running ? MUL_W'(est_pass_vcode) : MUL_W'(vcode_q);
+  assign source_b[0] = cfg.proxy_cfg.vmap_slope;
+  assign source_a[1] = {volt_q, 4'd0};
+  assign source_b[1] = {volt_q, 4'd0};
+  assign source_a[2] = batch[issue_count];
+  assign source_b[2] = cfg.act_weight[issue_count];
+  assign source_a[3] = abs_diff(corner_q[0], corner_q[1]);
+  assign source_b[3] = MUL_W'(tfrac_q);
+  assign source_a[4] = abs_diff(corner_q[2], corner_q[3]);
+  assign source_b[4] = MUL_W'(tfrac_q);
+  assign source_a[5] = dyn_q[p_mul_cluster];
+  assign source_b[5] = q_q;
+  assign source_a[6] = abs_diff(la_q, lb_q);
+  assign source_b[6] = MUL_W'(vfrac_q);
+  assign source_a[7] = est_sum[MUL_W-1:0];
+  assign source_b[7] = scale;
+
   always_comb begin
-    issue     = 1'b0;
+    issue     = |source_hit;
     operand_a = '0;
     operand_b = '0;
-    if (step_q == ST_VMAP) begin
-      issue     = 1'b1;
-      operand_a = est_running ? MUL_W'(est_pass_vcode) : MUL_W'(vcode_q);
-      operand_b = cfg.proxy_cfg.vmap_slope;
-    end
-    if (step_q == ST_SQUARE) begin
-      issue     = 1'b1;
-      operand_a = {volt_q, 4'd0};
-      operand_b = {volt_q, 4'd0};
-    end
-    if (act_issue) begin
-      issue     = 1'b1;
-      operand_a = batch[issue_count];
-      operand_b = cfg.act_weight[issue_count];
-    end
-    if (la_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(corner_q[0], corner_q[1]);
-      operand_b = MUL_W'(tfrac_q);
-    end
-    if (lb_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(corner_q[2], corner_q[3]);
-      operand_b = MUL_W'(tfrac_q);
-    end
-    if (p_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = dyn_q[p_mul_cluster];
-      operand_b = q_q;
-    end
-    if (lv_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(la_q, lb_q);
-      operand_b = MUL_W'(vfrac_q);
-    end
-    if (est_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = est_sum[MUL_W-1:0];
-      operand_b = scale;
+    for (int n = 0; n < NUM_SOURCES; n++) begin
+      operand_a = operand_a | (source_hit[n] ? source_a[n] : '0);
+      operand_b = operand_b | (source_hit[n] ? source_b[n] : '0);
     end
   end
 
@@ -613,19 +633,43 @@ module lyr_proxy
   logic en_p;
   logic en_leak;
   logic en_carry;
+  logic en_dir;
   logic carry_q;
+  logic la_up_q;
+  logic lb_up_q;
+  logic leak_up_q;
 
   assign en_la    = la_hit;
   assign en_lb    = lb_hit;
   assign en_p     = p_hit;
   assign en_leak  = leak_hit;
   assign en_carry = est_mul_hit;
+  assign en_dir   = la_mul_hit || lb_mul_hit || lv_mul_hit;
+
+  // Direction of each interpolation, taken as its product is issued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      la_up_q   <= 1'b0;
+      lb_up_q   <= 1'b0;
+      leak_up_q <= 1'b0;
+    end else if (en_dir) begin
+      if (la_mul_hit) begin
+        la_up_q <= (corner_q[1] >= corner_q[0]);
+      end
+      if (lb_mul_hit) begin
+        lb_up_q <= (corner_q[3] >= corner_q[2]);
+      end
+      if (lv_mul_hit) begin
+        leak_up_q <= (lb_q >= la_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       la_q <= '0;
     end else if (en_la) begin
-      la_q <= lerp(corner_q[0], corner_q[1], product_q[FRAC_W+:LEAK_W]);
+      la_q <= lerp(corner_q[0], la_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 
@@ -633,7 +677,7 @@ module lyr_proxy
     if (!rst_n) begin
       lb_q <= '0;
     end else if (en_lb) begin
-      lb_q <= lerp(corner_q[2], corner_q[3], product_q[FRAC_W+:LEAK_W]);
+      lb_q <= lerp(corner_q[2], lb_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 
@@ -649,7 +693,7 @@ module lyr_proxy
     if (!rst_n) begin
       leak_q <= '0;
     end else if (en_leak) begin
-      leak_q <= lerp(la_q, lb_q, product_q[FRAC_W+:LEAK_W]);
+      leak_q <= lerp(la_q, leak_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 

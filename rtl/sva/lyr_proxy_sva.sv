@@ -66,6 +66,7 @@ module lyr_proxy_sva
     input logic                    en_irq,
     input logic                    en_event,
     input logic                    en_held,
+    input logic                    en_dir,
     input logic                    en_request,
     input logic                    en_run,
     input logic                    en_codes,
@@ -84,13 +85,13 @@ module lyr_proxy_sva
   // The widths below add up to every flop of lyr_proxy and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added
   // to the unit must be added here too.
-  localparam int unsigned NUM_SCALAR = 46;
+  localparam int unsigned NUM_SCALAR = 47;
 
   // verilog_format: off
   localparam int unsigned W_BANK          = NUM_ACT * ACT_W;
   localparam int unsigned W_PENDING       = NUM_CLUSTERS;
   localparam int unsigned W_BATCH         = NUM_ACT * ACT_W;
-  localparam int unsigned W_STEP          = 8;
+  localparam int unsigned W_STEP          = 8 + 1 + CLUSTER_IDX_W;
   localparam int unsigned W_SNAP          = 1 + SAMPLE_W + VCODE_W + NUM_CLUSTERS * TEMP_W;
   localparam int unsigned W_TAKEN         = NUM_CLUSTERS;
   localparam int unsigned W_OP            = 2 * 16;
@@ -136,6 +137,7 @@ module lyr_proxy_sva
   localparam int unsigned W_FIRST         = PWR_W;
   localparam int unsigned W_ANSWER        = 2 * PWR_W;
   localparam int unsigned W_VALID         = 1;
+  localparam int unsigned W_DIR           = 3;
   // verilog_format: on
 
   localparam int unsigned SCALAR_W[NUM_SCALAR] = '{
@@ -184,12 +186,14 @@ module lyr_proxy_sva
       W_SUM,
       W_FIRST,
       W_ANSWER,
-      W_VALID
+      W_VALID,
+      W_DIR
   };
 
   logic [NUM_SCALAR-1:0] scalar_en;
 
   assign scalar_en = {
+    en_dir,
     en_valid,
     en_answer,
     en_first,
@@ -434,8 +438,7 @@ bind lyr_proxy lyr_proxy_sva u_sva (
     .overrun_count   (stat.overrun_count),
     .overrun         (overrun),
     .irq             (stat.irq_proxy[IRQ_ACT_OVERRUN]),
-    .issue_sources   ({(step_q == 8'd1), (step_q == 8'd5), act_issue, la_mul_hit, lb_mul_hit,
-                       p_mul_hit, lv_mul_hit, est_mul_hit}),
+    .issue_sources   (source_hit),
     .en_bank         (u_capture.en_bank),
     .en_pending      (u_capture.en_pending),
     .en_batch        (u_capture.en_batch),
@@ -475,6 +478,7 @@ bind lyr_proxy lyr_proxy_sva u_sva (
     .en_irq          (u_event.en_irq),
     .en_event        (u_event.en_event),
     .en_held         (u_event.en_held),
+    .en_dir          (en_dir),
     .est_req         (proxy.est_req),
     .est_valid       (proxy.est_valid),
     .est_pending     (est_pending),
