@@ -293,6 +293,18 @@ module lyr_limit
 
   assign en_diff = diff_slot && chan_due[diff_chan];
 
+  // One-hot channel of the difference stage, shifted along with the phase,
+  // so that the selects in front of the subtracters come straight from flops
+  logic [NUM_CHAN-1:0] diff_pick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_pick_q <= '0;
+    end else if (en_phase) begin
+      diff_pick_q <= {diff_pick_q[NUM_CHAN-2:0], (phase_q == PH_DIFF - PHASE_W'(1))};
+    end
+  end
+
   // Four channels fill the two-bit select, so no read passes the end
   pwr_t   [NUM_CHAN-1:0] chan_mean;
   pwr_t   [NUM_CHAN-1:0] chan_value;
@@ -302,8 +314,15 @@ module lyr_limit
   assign chan_value = {PWR_W'(i_filt_q), window_q};
   assign chan_alpha = {cfg.limit_cfg.alpha[WIN_FAST], cfg.limit_cfg.alpha};
 
-  assign mean       = chan_mean[diff_chan];
-  assign value      = chan_value[diff_chan];
+  always_comb begin
+    mean  = '0;
+    value = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      mean  = mean | (diff_pick_q[c] ? chan_mean[c] : '0);
+      value = value | (diff_pick_q[c] ? chan_value[c] : '0);
+    end
+  end
+
   assign diff_up    = {1'b0, mean} - {1'b0, value};
   assign diff_down  = value - mean;
 
@@ -587,10 +606,12 @@ module lyr_limit
   logic [NUM_CHAN-1:0]               hot;
   logic [NUM_CHAN-1:0][EXCESS_W-1:0] excess_all;
   logic [NUM_CHAN-1:0][  STEP_W-1:0] chan_step;
+  logic [NUM_CHAN-1:0][  STEP_W-1:0] hot_step_q;
   logic [  STEP_W-1:0]               fall_step;
-  logic [  STEP_W-1:0]               fall_step_q;
   logic                              any_hot_q;
   logic                              any_over_q;
+  fcode_t [NUM_CLUSTERS/2-1:0]       held_pair;
+  fcode_t [NUM_CLUSTERS/4-1:0]       held_quad;
   fcode_t                            held_max;
   fcode_t                            held_max_q;
 
@@ -603,44 +624,55 @@ module lyr_limit
     excess_all[CHAN_CURRENT] = EXCESS_W'(iexcess_q);
   end
 
-  // The step grows with the excess, so the largest step is the step of the
-  // largest excess
+  // Each hot channel's step is registered, and the largest is taken in the
+  // ceiling stage, because the shift and the four-way maximum together miss
+  // the cycle at the slow corner
   always_comb begin
     logic [EXCESS_W-1:0] scaled;
-    fall_step = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       hot[c] = over_q[c] && !excess_all[c][EXCESS_W-1] && (excess_all[c] != '0);
       scaled = excess_all[c] >> cfg.limit_cfg.ceil_step_shift;
       chan_step[c] = (scaled < EXCESS_W'(cfg.limit_cfg.ceil_step_max))
                      ? STEP_W'(scaled) + STEP_W'(1) : cfg.limit_cfg.ceil_step_max;
-      if (hot[c] && (chan_step[c] > fall_step)) begin
-        fall_step = chan_step[c];
-      end
     end
   end
 
   // Highest held code, where an inactive ceiling starts
   always_comb begin
-    held_max = '0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (dvfs.fcode_held[c] > held_max) begin
-        held_max = dvfs.fcode_held[c];
-      end
+    for (int k = 0; k < NUM_CLUSTERS / 2; k++) begin
+      held_pair[k] = (dvfs.fcode_held[2*k] > dvfs.fcode_held[2*k+1]) ? dvfs.fcode_held[2*k]
+                                                                    : dvfs.fcode_held[2*k+1];
     end
+    for (int k = 0; k < NUM_CLUSTERS / 4; k++) begin
+      held_quad[k] = (held_pair[2*k] > held_pair[2*k+1]) ? held_pair[2*k] : held_pair[2*k+1];
+    end
+    held_max = (held_quad[0] > held_quad[1]) ? held_quad[0] : held_quad[1];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fall_step_q <= '0;
-      any_hot_q   <= 1'b0;
-      any_over_q  <= 1'b0;
-      held_max_q  <= '0;
+      hot_step_q <= '0;
+      any_hot_q  <= 1'b0;
+      any_over_q <= 1'b0;
+      held_max_q <= '0;
     end else if (en_step) begin
-      fall_step_q <= fall_step;
-      any_hot_q   <= |hot;
-      any_over_q  <= |over_q;
-      held_max_q  <= held_max;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        hot_step_q[c] <= hot[c] ? chan_step[c] : '0;
+      end
+      any_hot_q  <= |hot;
+      any_over_q <= |over_q;
+      held_max_q <= held_max;
     end
+  end
+
+  // The step grows with the excess, so the largest step is the step of the
+  // largest excess
+  always_comb begin
+    logic [STEP_W-1:0] low_pair;
+    logic [STEP_W-1:0] high_pair;
+    low_pair  = (hot_step_q[0] > hot_step_q[1]) ? hot_step_q[0] : hot_step_q[1];
+    high_pair = (hot_step_q[2] > hot_step_q[3]) ? hot_step_q[2] : hot_step_q[3];
+    fall_step = (low_pair > high_pair) ? low_pair : high_pair;
   end
 
   // ==========================================================================
@@ -672,7 +704,7 @@ module lyr_limit
                                                        : cfg.limit_cfg.ceil_fall_us - RISE_W'(1);
   assign fall_due = (fall_count_q >= fall_last);
   assign fall_base = ceil_active_q ? ceiling_q : held_max_q;
-  assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step_q);
+  assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step);
   assign fall_code = (fall_raw[FCODE_W] || (fall_raw[FCODE_W-1:0] < cfg.limit_cfg.ceil_floor))
                      ? cfg.limit_cfg.ceil_floor : fall_raw[FCODE_W-1:0];
 

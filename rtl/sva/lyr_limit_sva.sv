@@ -63,12 +63,13 @@ module lyr_limit_sva
   // its flop count with GROUP_TOTAL, so a register added to the unit must be
   // added here too.
   localparam int unsigned NUM_GROUPS = 26;
+  localparam int unsigned NUM_CHAN_STEPS = NUM_WINDOWS + 1;
 
   // verilog_format: off
   localparam int unsigned W_PROXY        = PWR_W + 1;
   localparam int unsigned W_ISNAP        = SAMPLE_W;
   localparam int unsigned W_TOTAL        = PWR_W;
-  localparam int unsigned W_PHASE        = 4 + 1;
+  localparam int unsigned W_PHASE        = 4 + 1 + NUM_CHAN_STEPS;
   localparam int unsigned W_COUNT        = NUM_WINDOWS * 10 + 1;
   localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
                                            + NUM_WINDOWS + NUM_WINDOWS * PWR_W + SAMPLE_W;
@@ -82,7 +83,7 @@ module lyr_limit_sva
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
   localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
-  localparam int unsigned W_STEP         = 4 + 1 + 1 + FCODE_W;
+  localparam int unsigned W_STEP         = NUM_CHAN_STEPS * 4 + 1 + 1 + FCODE_W;
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
