@@ -29,6 +29,10 @@ module lyr_limit_flat
     input pwr_t                      rail_est,
     input fcode_t                    grant_max,
 
+    // Sequencer and climber
+    input fcode_t [NUM_CLUSTERS-1:0] fcode_held,
+    input logic                      budget_cut,
+
     // Limiter outputs
     output fcode_t                        ceiling,
     output logic                          ceil_active,
@@ -48,6 +52,8 @@ module lyr_limit_flat
   lyr_telem_if telem_bus ();
   lyr_proxy_if proxy_bus ();
   lyr_grant_if grant_bus ();
+  lyr_dvfs_if dvfs_bus ();
+  lyr_climb_if climb_bus ();
   lyr_limit_if limit_bus ();
   lyr_stat_if stat_bus ();
   lyr_event_if event_bus ();
@@ -68,6 +74,8 @@ module lyr_limit_flat
   assign proxy_bus.rail_est_valid = rail_est_valid;
   assign proxy_bus.rail_est       = rail_est;
   assign grant_bus.grant_max      = grant_max;
+  assign dvfs_bus.fcode_held      = fcode_held;
+  assign climb_bus.budget_cut     = budget_cut;
 
   lyr_limit u_limit (
       .clk   (clk),
@@ -77,6 +85,8 @@ module lyr_limit_flat
       .telem (telem_bus.limit),
       .proxy (proxy_bus.limit),
       .grant (grant_bus.limit),
+      .dvfs  (dvfs_bus.limit),
+      .climb (climb_bus.limit),
       .limit (limit_bus.limit),
       .stat  (stat_bus.limit),
       .events(event_bus.limit)
