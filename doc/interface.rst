@@ -1970,8 +1970,8 @@ U + 24                 Estimate sum starts                                 BASE_
 ``est_rail[1]`` change together in that cycle and hold until the next
 answer. With every tick starting a round (CYCLES_PER_US = C ≥ 370), a request
 is answered within C + 163 cycles, which is 563 cycles (1.41 µs) at the
-reset value of 400. The two passes take 84 products, the round 180 at most,
-so the multiplier makes at most 264 products in a µs.
+reset value of 400. The two passes take 84 products and the round 170 at
+most, so the multiplier makes at most 254 products in a µs.
 
 The rules below settle a request that meets other activity.
 
