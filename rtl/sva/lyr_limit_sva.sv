@@ -199,9 +199,10 @@ module lyr_limit_sva
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
   else $error("pwr_valid high for more than one cycle");
 
+  // A reset clears the values, and $past reaches back across a short one
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window
     a_window_on_update :
-    assert property (@(posedge clk) disable iff (!rst_n) (window[k] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (window[k] != $past(
         window[k]
     )) |-> $past(
         en_value[k]
@@ -210,7 +211,7 @@ module lyr_limit_sva
   end : g_window
 
   a_filter_on_update :
-  assert property (@(posedge clk) disable iff (!rst_n) (i_filt != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (i_filt != $past(
       i_filt
   )) |-> $past(
       en_value[NUM_WINDOWS]
