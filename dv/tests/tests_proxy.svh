@@ -1361,8 +1361,8 @@ task automatic test_proxy_rail_estimates();
   repeat (20) @(posedge clk);
   prx_monitor_on = 1'b0;
   prx_limit_on   = 1'b0;
-  // A two-cycle reset trips the median and window checks of the telemetry
-  // and limiter checkers, whose $past reaches back across the reset, so the
+  // A two-cycle reset trips the median and staleness checks of the
+  // telemetry checker, whose $past reaches back across the reset, so the
   // reset here is three cycles or longer
   reset_dut($urandom_range(3, RESET_CYCLES));
   prx_est_pulse(33, 44);
