@@ -35,6 +35,7 @@ rtl/lyr_proxy_capture.sv
 rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
 rtl/lyr_proxy_est.sv
+rtl/lyr_proxy_mul.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv

@@ -314,24 +314,12 @@ module lyr_proxy
   // ==========================================================================
   // Shared multiplier
   // ==========================================================================
-  localparam int unsigned DIGIT_W   = 4;
-  localparam int unsigned NUM_PARTS = MUL_W / DIGIT_W;
-  localparam int unsigned PART_W    = MUL_W + DIGIT_W;
-
-  typedef logic [PART_W-1:0] part_t;
-
   logic     issue;
   operand_t operand_a;
   operand_t operand_b;
-  operand_t op_a_q;
-  operand_t op_b_q;
-  part_t    [NUM_PARTS-1:0] part_q;
-  product_t product_sum;
   product_t product_q;
-  logic     en_op;
-  logic     en_part;
-  logic     en_product;
-  logic     en_tag;
+  logic     product_activity;
+  logic     product_first;
 
   // Operands of later stages, declared ahead of the mux
   sample_t                           volt_q;
@@ -397,82 +385,18 @@ module lyr_proxy
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Pipeline tags
-  // --------------------------------------------------------------------------
-  // Each product carries its valid flag and, for activity products, the
-  // accumulate flags, so that no step decode sits in front of the adders
-  typedef struct packed {
-    logic valid;
-    logic activity;
-    logic first;
-  } tag_t;
-
-  tag_t issue_tag;
-  tag_t op_tag_q;
-  tag_t part_tag_q;
-  tag_t product_tag_q;
-
-  assign issue_tag = '{valid: issue, activity: act_issue, first: act_issue && (issue_count == '0)};
-
-  assign en_tag = issue || op_tag_q.valid || part_tag_q.valid || product_tag_q.valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_tag_q      <= '0;
-      part_tag_q    <= '0;
-      product_tag_q <= '0;
-    end else if (en_tag) begin
-      op_tag_q      <= issue_tag;
-      part_tag_q    <= op_tag_q;
-      product_tag_q <= part_tag_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Operands, partial products, product
-  // --------------------------------------------------------------------------
-  // A full 16 x 16 product misses the cycle at the slow corner, so operand b
-  // is split into 4-bit digits and the partial products are added in the
-  // next step
-  assign en_op      = issue;
-  assign en_part    = op_tag_q.valid;
-  assign en_product = part_tag_q.valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_a_q <= '0;
-      op_b_q <= '0;
-    end else if (en_op) begin
-      op_a_q <= operand_a;
-      op_b_q <= operand_b;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      part_q <= '0;
-    end else if (en_part) begin
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        part_q[n] <= part_t'(op_a_q) * part_t'(op_b_q[n*DIGIT_W+:DIGIT_W]);
-      end
-    end
-  end
-
-  always_comb begin
-    product_sum = '0;
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      product_sum = product_sum + (PROD_W'(part_q[n]) << (n * DIGIT_W));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_q <= '0;
-    end else if (en_product) begin
-      product_q <= product_sum;
-    end
-  end
+  lyr_proxy_mul u_mul (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue           (issue),
+      .activity        (act_issue),
+      .first           (act_issue && (issue_count == '0)),
+      .operand_a       (operand_a),
+      .operand_b       (operand_b),
+      .product         (product_q),
+      .product_activity(product_activity),
+      .product_first   (product_first)
+  );
 
   // ==========================================================================
   // Voltage
@@ -545,12 +469,12 @@ module lyr_proxy
   logic [ ACC_W-1:0] acc_shifted;
   operand_t          dyn_next;
 
-  assign en_acc   = product_tag_q.activity;
-  assign low_sum  = (product_tag_q.first ? (LOW_W + 1)'(0) : (LOW_W + 1)'(acc_low_q)) +
+  assign en_acc   = product_activity;
+  assign low_sum  = (product_first ? (LOW_W + 1)'(0) : (LOW_W + 1)'(acc_low_q)) +
                     (LOW_W + 1)'(product_q[LOW_W-1:0]);
-  assign high_sum = (product_tag_q.first ? HIGH_W'(0) : acc_high_q) +
+  assign high_sum = (product_first ? HIGH_W'(0) : acc_high_q) +
                     HIGH_W'(product_q[PROD_W-1:LOW_W]) +
-                    HIGH_W'(acc_carry_q && !product_tag_q.first);
+                    HIGH_W'(acc_carry_q && !product_first);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
