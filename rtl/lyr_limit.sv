@@ -44,9 +44,6 @@ module lyr_limit
   localparam int unsigned IEXCESS_W    = SAMPLE_W + 2;
   localparam int unsigned STEP_W       = 4;
   localparam int unsigned RISE_W       = 8;
-  localparam int unsigned TERM_W       = YL_W + 1;
-  localparam int unsigned LSUM_W       = TERM_W;
-  localparam int unsigned LSHIFT_W     = 4;
   localparam int unsigned PHASE_W      = 4;
   // verilog_format: on
 
@@ -786,97 +783,27 @@ module lyr_limit
   // ==========================================================================
   // Lambda
   // ==========================================================================
-  // Three stages from the epoch tick: error term, sum, clamp
-  logic                       en_lambda_pipe;
-  logic        [         1:0] lambda_stage_q;
-  logic                       en_term;
-  logic                       en_sum;
-  logic                       en_lambda;
-  logic                       en_lambda_valid;
-  logic signed [  TERM_W-1:0] term_q;
-  logic        [LSHIFT_W-1:0] lambda_shift_q;
-  lambda_t                    lambda_low_q;
-  lambda_t                    lambda_high_q;
-  logic signed [  LSUM_W-1:0] sum_q;
-  lambda_t                    lambda_q;
-  logic                       lambda_valid_q;
-  logic                       lambda_load;
+  logic   [GUARD_W-1:0] tight_guard;
+  lambda_t              lambda;
+  logic                 lambda_valid;
 
-  logic        [ GUARD_W-1:0] tight_guard;
-  yl_t                        excess;
+  assign tight_guard = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
+                     : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
 
-  assign tight_guard     = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
-                         : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
-  assign en_term = tick.epoch_tick && enabled;
-
-  // While the climber's budget cuts step-ups, the term is at least the guard
-  // band, as if the tightest window sat at its limit
-  assign excess = (climb.budget_cut && worst_yl_q[YL_W-1]) ? '0 : worst_yl_q;
-  assign en_sum = lambda_stage_q[0];
-  assign lambda_load = lambda_stage_q[1] && enabled;
-  assign en_lambda = lambda_load || (!enabled && (lambda_q != cfg.limit_cfg.lambda_min));
-  assign en_lambda_valid = lambda_load || lambda_valid_q;
-  assign en_lambda_pipe = en_term || (lambda_stage_q != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_stage_q <= '0;
-    end else if (en_lambda_pipe) begin
-      lambda_stage_q <= {lambda_stage_q[0], en_term};
-    end
-  end
-
-  // The settings are taken with the error term, because a commit at this tick
-  // changes them from the next cycle. An empty range collapses onto
-  // LAMBDA_MAX, which makes the clamp below independent of its order.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      term_q         <= '0;
-      lambda_shift_q <= '0;
-      lambda_low_q   <= '0;
-      lambda_high_q  <= '0;
-    end else if (en_term) begin
-      term_q <= TERM_W'(excess) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
-      lambda_shift_q <= cfg.limit_cfg.lambda_shift;
-      lambda_low_q   <= (cfg.limit_cfg.lambda_min > cfg.limit_cfg.lambda_max)
-                        ? cfg.limit_cfg.lambda_max : cfg.limit_cfg.lambda_min;
-      lambda_high_q <= cfg.limit_cfg.lambda_max;
-    end
-  end
-
-  // The term stays below 2^18 + 2^16 and λ below 2^16, so the sum fits the
-  // term's width and needs no extra sign bit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (en_sum) begin
-      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) + (term_q >>> lambda_shift_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_q <= '0;
-    end else if (en_lambda) begin
-      if (!enabled) begin
-        lambda_q <= cfg.limit_cfg.lambda_min;
-      end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
-        lambda_q <= lambda_low_q;
-      end else if (sum_q > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_high_q})) begin
-        lambda_q <= lambda_high_q;
-      end else begin
-        lambda_q <= sum_q[LAMBDA_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_valid_q <= 1'b0;
-    end else if (en_lambda_valid) begin
-      lambda_valid_q <= lambda_load;
-    end
-  end
+  lyr_limit_lambda u_lambda (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enabled     (enabled),
+      .epoch_tick  (tick.epoch_tick),
+      .budget_cut  (climb.budget_cut),
+      .worst_yl    (worst_yl_q),
+      .tight_guard (tight_guard),
+      .lambda_shift(cfg.limit_cfg.lambda_shift),
+      .lambda_min  (cfg.limit_cfg.lambda_min),
+      .lambda_max  (cfg.limit_cfg.lambda_max),
+      .lambda      (lambda),
+      .lambda_valid(lambda_valid)
+  );
 
   // ==========================================================================
   // Outputs
@@ -885,8 +812,8 @@ module lyr_limit
   assign limit.ceil_active  = ceil_active_q;
   assign limit.headroom     = headroom_q;
   assign limit.i_headroom   = i_headroom_q;
-  assign limit.lambda       = lambda_q;
-  assign limit.lambda_valid = lambda_valid_q;
+  assign limit.lambda       = lambda;
+  assign limit.lambda_valid = lambda_valid;
   assign limit.total_pwr    = total_q;
   assign limit.window       = window_q;
   assign limit.i_filt       = i_filt_q;

@@ -23,6 +23,7 @@ rtl/lyr_regs_shadow.sv
 rtl/lyr_regs_tables.sv
 rtl/lyr_regs.sv
 rtl/lyr_telem.sv
+rtl/lyr_limit_lambda.sv
 rtl/lyr_limit.sv
 rtl/lyr_arb.sv
 rtl/lyr_dvfs_ctrl.sv

@@ -424,9 +424,9 @@ bind lyr_limit lyr_limit_sva u_sva (
     .en_step        (en_step),
     .en_ceiling     (en_ceiling),
     .en_event       (en_event),
-    .en_lambda_pipe (en_lambda_pipe),
-    .en_term        (en_term),
-    .en_sum         (en_sum),
-    .en_lambda      (en_lambda),
-    .en_lambda_valid(en_lambda_valid)
+    .en_lambda_pipe (u_lambda.en_lambda_pipe),
+    .en_term        (u_lambda.en_term),
+    .en_sum         (u_lambda.en_sum),
+    .en_lambda      (u_lambda.en_lambda),
+    .en_lambda_valid(u_lambda.en_lambda_valid)
 );
