@@ -1944,8 +1944,8 @@ whether the round is fresh or stale. ``Q``, ``P[c]``, the leakage point of
 
 ``E(u) = min(2^18 − 1, BASE_POWER + Σ C[c])``.
 
-The scale is the one written in T + 209 of the same round, so the estimates
-include that round's calibration step. The round's own outputs are not
+The scale is the one in force after T + 209 of the same round, so the
+estimates include that round's calibration step, if it made one. The round's own outputs are not
 changed, and ``cluster_valid`` and ``rail_est_valid`` do not pulse for the
 estimates.
 
@@ -1977,8 +1977,9 @@ The rules below settle a request that meets other activity.
 
 - A request while one is pending replaces its codes, and one answer serves
   both.
-- A request in T + 209 or later, while estimates are being formed, is pending
-  for the next round. The passes in progress keep their codes.
+- A request in T + 209, or in a later cycle of a round that is forming
+  estimates, is pending for the next round. The passes in progress keep their
+  codes.
 - Stale telemetry does not change the estimates, which always take the
   stale-path voltage, and does not delay them. The round's calibration is
   frozen as usual, so the scale is unchanged.
