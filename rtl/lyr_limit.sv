@@ -12,6 +12,8 @@ module lyr_limit
           lyr_telem_if.limit telem,
           lyr_proxy_if.limit proxy,
           lyr_grant_if.limit grant,
+          lyr_dvfs_if.limit  dvfs,
+          lyr_climb_if.limit climb,
           lyr_limit_if.limit limit,
           lyr_stat_if.limit  stat,
           lyr_event_if.limit events
@@ -42,9 +44,6 @@ module lyr_limit
   localparam int unsigned IEXCESS_W    = SAMPLE_W + 2;
   localparam int unsigned STEP_W       = 4;
   localparam int unsigned RISE_W       = 8;
-  localparam int unsigned TERM_W       = YL_W + 1;
-  localparam int unsigned LSUM_W       = TERM_W;
-  localparam int unsigned LSHIFT_W     = 4;
   localparam int unsigned PHASE_W      = 4;
   // verilog_format: on
 
@@ -291,6 +290,18 @@ module lyr_limit
 
   assign en_diff = diff_slot && chan_due[diff_chan];
 
+  // One-hot channel of the difference stage, shifted along with the phase,
+  // so that the selects in front of the subtracters come straight from flops
+  logic [NUM_CHAN-1:0] diff_pick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_pick_q <= '0;
+    end else if (en_phase) begin
+      diff_pick_q <= {diff_pick_q[NUM_CHAN-2:0], (phase_q == PH_DIFF - PHASE_W'(1))};
+    end
+  end
+
   // Four channels fill the two-bit select, so no read passes the end
   pwr_t   [NUM_CHAN-1:0] chan_mean;
   pwr_t   [NUM_CHAN-1:0] chan_value;
@@ -300,8 +311,15 @@ module lyr_limit
   assign chan_value = {PWR_W'(i_filt_q), window_q};
   assign chan_alpha = {cfg.limit_cfg.alpha[WIN_FAST], cfg.limit_cfg.alpha};
 
-  assign mean       = chan_mean[diff_chan];
-  assign value      = chan_value[diff_chan];
+  always_comb begin
+    mean  = '0;
+    value = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      mean  = mean | (diff_pick_q[c] ? chan_mean[c] : '0);
+      value = value | (diff_pick_q[c] ? chan_value[c] : '0);
+    end
+  end
+
   assign diff_up    = {1'b0, mean} - {1'b0, value};
   assign diff_down  = value - mean;
 
@@ -585,10 +603,14 @@ module lyr_limit
   logic [NUM_CHAN-1:0]               hot;
   logic [NUM_CHAN-1:0][EXCESS_W-1:0] excess_all;
   logic [NUM_CHAN-1:0][  STEP_W-1:0] chan_step;
+  logic [NUM_CHAN-1:0][  STEP_W-1:0] hot_step_q;
   logic [  STEP_W-1:0]               fall_step;
-  logic [  STEP_W-1:0]               fall_step_q;
   logic                              any_hot_q;
   logic                              any_over_q;
+  fcode_t [NUM_CLUSTERS/2-1:0]       held_pair;
+  fcode_t [NUM_CLUSTERS/4-1:0]       held_quad;
+  fcode_t                            held_max;
+  fcode_t                            held_max_q;
 
   assign en_step = (phase_q == PH_STEP);
 
@@ -599,32 +621,55 @@ module lyr_limit
     excess_all[CHAN_CURRENT] = EXCESS_W'(iexcess_q);
   end
 
-  // The step grows with the excess, so the largest step is the step of the
-  // largest excess
+  // Each hot channel's step is registered, and the largest is taken in the
+  // ceiling stage, because the shift and the four-way maximum together miss
+  // the cycle at the slow corner
   always_comb begin
     logic [EXCESS_W-1:0] scaled;
-    fall_step = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       hot[c] = over_q[c] && !excess_all[c][EXCESS_W-1] && (excess_all[c] != '0);
       scaled = excess_all[c] >> cfg.limit_cfg.ceil_step_shift;
       chan_step[c] = (scaled < EXCESS_W'(cfg.limit_cfg.ceil_step_max))
                      ? STEP_W'(scaled) + STEP_W'(1) : cfg.limit_cfg.ceil_step_max;
-      if (hot[c] && (chan_step[c] > fall_step)) begin
-        fall_step = chan_step[c];
-      end
     end
+  end
+
+  // Highest held code, where an inactive ceiling starts
+  always_comb begin
+    for (int k = 0; k < NUM_CLUSTERS / 2; k++) begin
+      held_pair[k] = (dvfs.fcode_held[2*k] > dvfs.fcode_held[2*k+1]) ? dvfs.fcode_held[2*k]
+                                                                    : dvfs.fcode_held[2*k+1];
+    end
+    for (int k = 0; k < NUM_CLUSTERS / 4; k++) begin
+      held_quad[k] = (held_pair[2*k] > held_pair[2*k+1]) ? held_pair[2*k] : held_pair[2*k+1];
+    end
+    held_max = (held_quad[0] > held_quad[1]) ? held_quad[0] : held_quad[1];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fall_step_q <= '0;
-      any_hot_q   <= 1'b0;
-      any_over_q  <= 1'b0;
+      hot_step_q <= '0;
+      any_hot_q  <= 1'b0;
+      any_over_q <= 1'b0;
+      held_max_q <= '0;
     end else if (en_step) begin
-      fall_step_q <= fall_step;
-      any_hot_q   <= |hot;
-      any_over_q  <= |over_q;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        hot_step_q[c] <= hot[c] ? chan_step[c] : '0;
+      end
+      any_hot_q  <= |hot;
+      any_over_q <= |over_q;
+      held_max_q <= held_max;
     end
+  end
+
+  // The step grows with the excess, so the largest step is the step of the
+  // largest excess
+  always_comb begin
+    logic [STEP_W-1:0] low_pair;
+    logic [STEP_W-1:0] high_pair;
+    low_pair  = (hot_step_q[0] > hot_step_q[1]) ? hot_step_q[0] : hot_step_q[1];
+    high_pair = (hot_step_q[2] > hot_step_q[3]) ? hot_step_q[2] : hot_step_q[3];
+    fall_step = (low_pair > high_pair) ? low_pair : high_pair;
   end
 
   // ==========================================================================
@@ -655,8 +700,8 @@ module lyr_limit
   assign fall_last = (cfg.limit_cfg.ceil_fall_us == '0) ? RISE_W'(0)
                                                        : cfg.limit_cfg.ceil_fall_us - RISE_W'(1);
   assign fall_due = (fall_count_q >= fall_last);
-  assign fall_base = ceil_active_q ? ceiling_q : grant.grant_max;
-  assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step_q);
+  assign fall_base = ceil_active_q ? ceiling_q : held_max_q;
+  assign fall_raw = {1'b0, fall_base} - (FCODE_W + 1)'(fall_step);
   assign fall_code = (fall_raw[FCODE_W] || (fall_raw[FCODE_W-1:0] < cfg.limit_cfg.ceil_floor))
                      ? cfg.limit_cfg.ceil_floor : fall_raw[FCODE_W-1:0];
 
@@ -738,92 +783,27 @@ module lyr_limit
   // ==========================================================================
   // Lambda
   // ==========================================================================
-  // Three stages from the epoch tick: error term, sum, clamp
-  logic                       en_lambda_pipe;
-  logic        [         1:0] lambda_stage_q;
-  logic                       en_term;
-  logic                       en_sum;
-  logic                       en_lambda;
-  logic                       en_lambda_valid;
-  logic signed [  TERM_W-1:0] term_q;
-  logic        [LSHIFT_W-1:0] lambda_shift_q;
-  lambda_t                    lambda_low_q;
-  lambda_t                    lambda_high_q;
-  logic signed [  LSUM_W-1:0] sum_q;
-  lambda_t                    lambda_q;
-  logic                       lambda_valid_q;
-  logic                       lambda_load;
+  logic   [GUARD_W-1:0] tight_guard;
+  lambda_t              lambda;
+  logic                 lambda_valid;
 
-  logic        [ GUARD_W-1:0] tight_guard;
+  assign tight_guard = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
+                     : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
 
-  assign tight_guard     = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
-                         : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
-  assign en_term = tick.epoch_tick && enabled;
-  assign en_sum = lambda_stage_q[0];
-  assign lambda_load = lambda_stage_q[1] && enabled;
-  assign en_lambda = lambda_load || (!enabled && (lambda_q != cfg.limit_cfg.lambda_min));
-  assign en_lambda_valid = lambda_load || lambda_valid_q;
-  assign en_lambda_pipe = en_term || (lambda_stage_q != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_stage_q <= '0;
-    end else if (en_lambda_pipe) begin
-      lambda_stage_q <= {lambda_stage_q[0], en_term};
-    end
-  end
-
-  // The settings are taken with the error term, because a commit at this tick
-  // changes them from the next cycle. An empty range collapses onto
-  // LAMBDA_MAX, which makes the clamp below independent of its order.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      term_q         <= '0;
-      lambda_shift_q <= '0;
-      lambda_low_q   <= '0;
-      lambda_high_q  <= '0;
-    end else if (en_term) begin
-      term_q <= TERM_W'(worst_yl_q) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
-      lambda_shift_q <= cfg.limit_cfg.lambda_shift;
-      lambda_low_q   <= (cfg.limit_cfg.lambda_min > cfg.limit_cfg.lambda_max)
-                        ? cfg.limit_cfg.lambda_max : cfg.limit_cfg.lambda_min;
-      lambda_high_q <= cfg.limit_cfg.lambda_max;
-    end
-  end
-
-  // The term stays below 2^18 + 2^16 and λ below 2^16, so the sum fits the
-  // term's width and needs no extra sign bit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (en_sum) begin
-      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) + (term_q >>> lambda_shift_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_q <= '0;
-    end else if (en_lambda) begin
-      if (!enabled) begin
-        lambda_q <= cfg.limit_cfg.lambda_min;
-      end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
-        lambda_q <= lambda_low_q;
-      end else if (sum_q > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_high_q})) begin
-        lambda_q <= lambda_high_q;
-      end else begin
-        lambda_q <= sum_q[LAMBDA_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lambda_valid_q <= 1'b0;
-    end else if (en_lambda_valid) begin
-      lambda_valid_q <= lambda_load;
-    end
-  end
+  lyr_limit_lambda u_lambda (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enabled     (enabled),
+      .epoch_tick  (tick.epoch_tick),
+      .budget_cut  (climb.budget_cut),
+      .worst_yl    (worst_yl_q),
+      .tight_guard (tight_guard),
+      .lambda_shift(cfg.limit_cfg.lambda_shift),
+      .lambda_min  (cfg.limit_cfg.lambda_min),
+      .lambda_max  (cfg.limit_cfg.lambda_max),
+      .lambda      (lambda),
+      .lambda_valid(lambda_valid)
+  );
 
   // ==========================================================================
   // Outputs
@@ -832,8 +812,8 @@ module lyr_limit
   assign limit.ceil_active  = ceil_active_q;
   assign limit.headroom     = headroom_q;
   assign limit.i_headroom   = i_headroom_q;
-  assign limit.lambda       = lambda_q;
-  assign limit.lambda_valid = lambda_valid_q;
+  assign limit.lambda       = lambda;
+  assign limit.lambda_valid = lambda_valid;
   assign limit.total_pwr    = total_q;
   assign limit.window       = window_q;
   assign limit.i_filt       = i_filt_q;

@@ -23,6 +23,7 @@ rtl/lyr_regs_shadow.sv
 rtl/lyr_regs_tables.sv
 rtl/lyr_regs.sv
 rtl/lyr_telem.sv
+rtl/lyr_limit_lambda.sv
 rtl/lyr_limit.sv
 rtl/lyr_arb.sv
 rtl/lyr_dvfs_ctrl.sv
@@ -34,6 +35,8 @@ rtl/lyr_dvfs.sv
 rtl/lyr_proxy_capture.sv
 rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
+rtl/lyr_proxy_est.sv
+rtl/lyr_proxy_mul.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv

@@ -27,6 +27,8 @@ module lyr_limit_sva
     input sample_t                        iovershoot,
     input logic    [NUM_WINDOWS-1:0][9:0] sample_count,
     input logic                           restart,
+    input fcode_t                         held_max,
+    input logic                           budget_cut,
 
     // Register group enables
     input logic                 en_proxy,
@@ -61,12 +63,13 @@ module lyr_limit_sva
   // its flop count with GROUP_TOTAL, so a register added to the unit must be
   // added here too.
   localparam int unsigned NUM_GROUPS = 26;
+  localparam int unsigned NUM_CHAN_STEPS = NUM_WINDOWS + 1;
 
   // verilog_format: off
   localparam int unsigned W_PROXY        = PWR_W + 1;
   localparam int unsigned W_ISNAP        = SAMPLE_W;
   localparam int unsigned W_TOTAL        = PWR_W;
-  localparam int unsigned W_PHASE        = 4 + 1;
+  localparam int unsigned W_PHASE        = 4 + 1 + NUM_CHAN_STEPS;
   localparam int unsigned W_COUNT        = NUM_WINDOWS * 10 + 1;
   localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
                                            + NUM_WINDOWS + NUM_WINDOWS * PWR_W + SAMPLE_W;
@@ -80,7 +83,7 @@ module lyr_limit_sva
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
   localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
-  localparam int unsigned W_STEP         = 4 + 1 + 1;
+  localparam int unsigned W_STEP         = NUM_CHAN_STEPS * 4 + 1 + 1 + FCODE_W;
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
@@ -176,25 +179,18 @@ module lyr_limit_sva
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flop_cycles     <= 0;
-      flop_cycles_low <= 0;
-      measured_cycles <= 0;
-    end else if (measure_en) begin
-      flop_cycles     <= flop_cycles + 64'(GROUP_TOTAL);
-      flop_cycles_low <= flop_cycles_low + 64'(low_now);
-      measured_cycles <= measured_cycles + 64'd1;
-    end
-  end
-
-  final begin
-    if (measured_cycles != 0) begin
-      $display("METRIC limit_enable_low_pct %0.2f %% target 90",
-               100.0 * real'(flop_cycles_low) / real'(flop_cycles));
-      $display("limit register groups: %0d flops over %0d cycles", GROUP_TOTAL, measured_cycles);
-    end
-  end
+  lyr_enable_census #(
+      .UNIT ("limit"),
+      .TOTAL(GROUP_TOTAL)
+  ) u_census (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .measure_en     (measure_en),
+      .low_now        (low_now),
+      .flop_cycles    (flop_cycles),
+      .flop_cycles_low(flop_cycles_low),
+      .measured_cycles(measured_cycles)
+  );
 
   // ==========================================================================
   // Assertions
@@ -203,9 +199,10 @@ module lyr_limit_sva
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
   else $error("pwr_valid high for more than one cycle");
 
+  // A reset clears the values, and $past reaches back across a short one
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window
     a_window_on_update :
-    assert property (@(posedge clk) disable iff (!rst_n) (window[k] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (window[k] != $past(
         window[k]
     )) |-> $past(
         en_value[k]
@@ -214,7 +211,7 @@ module lyr_limit_sva
   end : g_window
 
   a_filter_on_update :
-  assert property (@(posedge clk) disable iff (!rst_n) (i_filt != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (i_filt != $past(
       i_filt
   )) |-> $past(
       en_value[NUM_WINDOWS]
@@ -320,6 +317,33 @@ module lyr_limit_sva
   ) |-> ((sample_count == '0) && restart))
   else $error("window interval not restarted by a commit");
 
+  // An inactive ceiling starts below the highest held code
+  a_start_from_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(ceil_active) |-> ((ceiling < $past(held_max)) || (ceiling == ceil_floor)))
+  else $error("ceiling started at %0d, highest held code %0d", ceiling, $past(held_max));
+
+  // λ never falls at a tick that found the budget cutting step-ups, unless
+  // the clamp pulls it down to LAMBDA_MAX
+  logic    budget_at_tick;
+  lambda_t lambda_at_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget_at_tick <= 1'b0;
+      lambda_at_tick <= '0;
+    end else if (epoch_tick) begin
+      budget_at_tick <= budget_cut && enable;
+      lambda_at_tick <= lambda;
+    end
+  end
+
+  a_lambda_rises_on_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lambda_valid && budget_at_tick && (tick_min <= tick_max) && (lambda_at_tick <= tick_max))
+    |-> (lambda >= lambda_at_tick))
+  else $error("lambda fell from %0d to %0d with the budget cutting", lambda_at_tick, lambda);
+
   // Ticks are at least 20 cycles apart, so no power finds the sequence busy
   a_power_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> (phase == '0))
@@ -349,6 +373,9 @@ module lyr_limit_sva
   c_commit_restart :
   cover property (@(posedge clk) disable iff (!rst_n) commit && (sample_count != '0));
 
+  c_lambda_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && budget_at_tick);
+
   c_slow_window :
   cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
 
@@ -377,6 +404,8 @@ bind lyr_limit lyr_limit_sva u_sva (
     .iovershoot     (iovershoot_q),
     .sample_count   (sample_count_q),
     .restart        (restart_q),
+    .held_max       (held_max_q),
+    .budget_cut     (climb.budget_cut),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),
@@ -395,9 +424,9 @@ bind lyr_limit lyr_limit_sva u_sva (
     .en_step        (en_step),
     .en_ceiling     (en_ceiling),
     .en_event       (en_event),
-    .en_lambda_pipe (en_lambda_pipe),
-    .en_term        (en_term),
-    .en_sum         (en_sum),
-    .en_lambda      (en_lambda),
-    .en_lambda_valid(en_lambda_valid)
+    .en_lambda_pipe (u_lambda.en_lambda_pipe),
+    .en_term        (u_lambda.en_term),
+    .en_sum         (u_lambda.en_sum),
+    .en_lambda      (u_lambda.en_lambda),
+    .en_lambda_valid(u_lambda.en_lambda_valid)
 );

@@ -21,6 +21,10 @@ module lyr_proxy_sva
     input logic    [NUM_CLUSTERS-1:0]  overrun,
     input logic                        irq,
     input logic    [              7:0] issue_sources,
+    input logic                        est_req,
+    input logic                        est_valid,
+    input logic                        est_pending,
+    input logic                        est_running,
 
     // Register group enables
     input logic [NUM_CLUSTERS-1:0] en_bank,
@@ -61,7 +65,18 @@ module lyr_proxy_sva
     input logic                    en_overrun_count,
     input logic                    en_irq,
     input logic                    en_event,
-    input logic                    en_held
+    input logic                    en_held,
+    input logic                    en_dir,
+    input logic                    en_request,
+    input logic                    en_run,
+    input logic                    en_codes,
+    input logic                    en_value_tag,
+    input logic                    en_value,
+    input logic                    en_sum_tag,
+    input logic                    en_sum,
+    input logic                    en_first,
+    input logic                    en_answer,
+    input logic                    en_valid
 );
 
   // ==========================================================================
@@ -70,13 +85,13 @@ module lyr_proxy_sva
   // The widths below add up to every flop of lyr_proxy and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added
   // to the unit must be added here too.
-  localparam int unsigned NUM_SCALAR = 36;
+  localparam int unsigned NUM_SCALAR = 47;
 
   // verilog_format: off
   localparam int unsigned W_BANK          = NUM_ACT * ACT_W;
   localparam int unsigned W_PENDING       = NUM_CLUSTERS;
   localparam int unsigned W_BATCH         = NUM_ACT * ACT_W;
-  localparam int unsigned W_STEP          = 8;
+  localparam int unsigned W_STEP          = 8 + 1 + CLUSTER_IDX_W;
   localparam int unsigned W_SNAP          = 1 + SAMPLE_W + VCODE_W + NUM_CLUSTERS * TEMP_W;
   localparam int unsigned W_TAKEN         = NUM_CLUSTERS;
   localparam int unsigned W_OP            = 2 * 16;
@@ -112,6 +127,17 @@ module lyr_proxy_sva
   localparam int unsigned W_IRQ           = 1;
   localparam int unsigned W_EVENT         = 1 + 1 + CLUSTER_IDX_W + 16;
   localparam int unsigned W_HELD          = NUM_CLUSTERS;
+  localparam int unsigned W_REQUEST       = 1 + 2 * VCODE_W;
+  localparam int unsigned W_RUN           = 2;
+  localparam int unsigned W_CODES         = 2 * VCODE_W;
+  localparam int unsigned W_VALUE_TAG     = 4;
+  localparam int unsigned W_VALUE         = PWR_W;
+  localparam int unsigned W_SUM_TAG       = 3;
+  localparam int unsigned W_SUM           = PWR_W + 4;
+  localparam int unsigned W_FIRST         = PWR_W;
+  localparam int unsigned W_ANSWER        = 2 * PWR_W;
+  localparam int unsigned W_VALID         = 1;
+  localparam int unsigned W_DIR           = 3;
   // verilog_format: on
 
   localparam int unsigned SCALAR_W[NUM_SCALAR] = '{
@@ -150,12 +176,34 @@ module lyr_proxy_sva
       W_OVERRUN_COUNT,
       W_IRQ,
       W_EVENT,
-      W_HELD
+      W_HELD,
+      W_REQUEST,
+      W_RUN,
+      W_CODES,
+      W_VALUE_TAG,
+      W_VALUE,
+      W_SUM_TAG,
+      W_SUM,
+      W_FIRST,
+      W_ANSWER,
+      W_VALID,
+      W_DIR
   };
 
   logic [NUM_SCALAR-1:0] scalar_en;
 
   assign scalar_en = {
+    en_dir,
+    en_valid,
+    en_answer,
+    en_first,
+    en_sum,
+    en_sum_tag,
+    en_value,
+    en_value_tag,
+    en_codes,
+    en_run,
+    en_request,
     en_held,
     en_event,
     en_irq,
@@ -228,25 +276,18 @@ module lyr_proxy_sva
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flop_cycles     <= 0;
-      flop_cycles_low <= 0;
-      measured_cycles <= 0;
-    end else if (measure_en) begin
-      flop_cycles     <= flop_cycles + 64'(GROUP_TOTAL);
-      flop_cycles_low <= flop_cycles_low + 64'(low_now);
-      measured_cycles <= measured_cycles + 64'd1;
-    end
-  end
-
-  final begin
-    if (measured_cycles != 0) begin
-      $display("METRIC proxy_enable_low_pct %0.2f %% target 90",
-               100.0 * real'(flop_cycles_low) / real'(flop_cycles));
-      $display("proxy register groups: %0d flops over %0d cycles", GROUP_TOTAL, measured_cycles);
-    end
-  end
+  lyr_enable_census #(
+      .UNIT ("proxy"),
+      .TOTAL(GROUP_TOTAL)
+  ) u_census (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .measure_en     (measure_en),
+      .low_now        (low_now),
+      .flop_cycles    (flop_cycles),
+      .flop_cycles_low(flop_cycles_low),
+      .measured_cycles(measured_cycles)
+  );
 
   // ==========================================================================
   // Assertions
@@ -316,6 +357,30 @@ module lyr_proxy_sva
   ) == ST_WRITE))
   else $error("scale changed outside its two round steps");
 
+  // Rail estimates
+  localparam logic [7:0] ST_LAST = 8'd209;
+
+  a_est_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid |=> !est_valid)
+  else $error("est_valid high for more than one cycle");
+
+  a_est_after_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((step == ST_LAST) && est_pending) |-> ##163 est_valid)
+  else $error("rail estimates not answered 163 cycles after the round's last step");
+
+  a_est_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid |-> $past(est_running, 3))
+  else $error("est_valid with no estimate passes");
+
+  a_est_no_round_step :
+  assert property (@(posedge clk) disable iff (!rst_n) est_running |-> (step <= 8'd203))
+  else $error("estimate pass reached round step %0d", step);
+
+  a_est_request_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> est_pending)
+  else $error("rail estimate request not pending");
+
   a_overrun_counts :
   assert property (@(posedge clk) disable iff (!rst_n) (overrun != '0) && (overrun_count != '1)
                    |=> (overrun_count > $past(overrun_count)))
@@ -346,6 +411,15 @@ module lyr_proxy_sva
   c_scale_at_max :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(at_max));
 
+  c_est_request_while_running :
+  cover property (@(posedge clk) disable iff (!rst_n) est_req && est_running);
+
+  c_est_request_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) est_req && est_pending && !est_running);
+
+  c_est_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) est_running && stale);
+
 endmodule
 
 bind lyr_proxy lyr_proxy_sva u_sva (
@@ -364,18 +438,17 @@ bind lyr_proxy lyr_proxy_sva u_sva (
     .overrun_count   (stat.overrun_count),
     .overrun         (overrun),
     .irq             (stat.irq_proxy[IRQ_ACT_OVERRUN]),
-    .issue_sources   ({(step_q == 8'd1), (step_q == 8'd5), act_issue, la_mul_hit, lb_mul_hit,
-                       p_mul_hit, lv_mul_hit, est_mul_hit}),
+    .issue_sources   (source_hit),
     .en_bank         (u_capture.en_bank),
     .en_pending      (u_capture.en_pending),
     .en_batch        (u_capture.en_batch),
     .en_step         (en_step),
     .en_snap         (en_snap),
     .en_taken        (en_taken),
-    .en_op           (en_op),
-    .en_tag          (en_tag),
-    .en_part         (en_part),
-    .en_product      (en_product),
+    .en_op           (u_mul.en_op),
+    .en_tag          (u_mul.en_tag),
+    .en_part         (u_mul.en_part),
+    .en_product      (u_mul.en_product),
     .en_volt         (en_volt),
     .en_vpoint       (en_vpoint),
     .en_q            (en_q),
@@ -404,5 +477,20 @@ bind lyr_proxy lyr_proxy_sva u_sva (
     .en_overrun_count(u_event.en_overrun_count),
     .en_irq          (u_event.en_irq),
     .en_event        (u_event.en_event),
-    .en_held         (u_event.en_held)
+    .en_held         (u_event.en_held),
+    .en_dir          (en_dir),
+    .est_req         (proxy.est_req),
+    .est_valid       (proxy.est_valid),
+    .est_pending     (est_pending),
+    .est_running     (est_running),
+    .en_request      (u_est.en_request),
+    .en_run          (u_est.en_run),
+    .en_codes        (u_est.en_codes),
+    .en_value_tag    (u_est.en_value_tag),
+    .en_value        (u_est.en_value),
+    .en_sum_tag      (u_est.en_sum_tag),
+    .en_sum          (u_est.en_sum),
+    .en_first        (u_est.en_first),
+    .en_answer       (u_est.en_answer),
+    .en_valid        (u_est.en_valid)
 );
