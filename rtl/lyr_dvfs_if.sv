@@ -32,7 +32,9 @@ interface lyr_dvfs_if;
   );
 
   modport arb   (input fcode_held, fcode_want, safe_active, running);
-  modport climb (input fcode_ack, fcode_held, clk_busy, clk_fault, trans_done, running, safe_active);
+  modport climb (
+    input fcode_ack, fcode_held, clk_busy, clk_fault, trans_done, vcode_ack, running, safe_active
+  );
   modport limit (input fcode_held);
   modport proxy (input vcode_ack, vcode_out, rail_busy);
   modport droop (input running);
