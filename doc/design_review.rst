@@ -117,6 +117,47 @@ that covers the finding.
      - While stale, the proxy uses the higher of the acknowledged and the
        outstanding voltage code.
      - ``proxy_r12_outstanding_raise``, ``proxy_stale_ack_timeout``.
+   * - R13
+     - The step-up budget was taken from a lagging window: eight compute
+       clusters climbing 80→204 in growing steps read 136 W on the fast window
+       while drawing 234 W, so crossings to 220–232 passed and power reached
+       about 300 W. Step costs from a filtered G_P that starts at zero
+       underprice a 32-code step by 7–10 % of the cap.
+     - High
+     - The headroom is the smallest limit less its guard minus the higher of
+       the latest µs total and the pair's mean. Each step is priced from the
+       pair's raw power per code over the codes it moves, and a crossing from
+       two proxy rail estimates.
+     - ``climb_opt_*`` (fast window within 2 % of the cap), ``climb_r7_range``.
+   * - R14
+     - Energy-efficiency crossings judged on the rail's throughput per watt
+       alone park memory-bound clusters climbing from code 80 at the first
+       entry top, a 32 % throughput loss, and carry them down through the
+       knee from the top point.
+     - High
+     - In this mode elasticity decides first. Elastic clusters cross up within
+       the budget and are never moved down by a crossing, and the − half
+       parks at or above the knee.
+     - ``climb_effic_target`` from a low and a high start,
+       ``climb_r6_effic_knee``.
+   * - R15
+     - Filter lag in cap-and-climb mode carried the memory-bound clusters of
+       the mixed scenario on to code 170 with the compute clusters, holding
+       those at 202 instead of 214, while λ stayed at its floor because the
+       budget kept the windows under the guard band.
+     - High
+     - A cluster steps only when its raw and filtered directions agree, an
+       inelastic cluster steps down toward its knee in both modes, and λ rises
+       while the budget cuts step-ups.
+     - ``climb_opt_mixed_lo``, ``climb_opt_mixed_hi``.
+   * - R16
+     - A cluster held at 214 by a clock timeout kept the rail at entry 25
+       while the bases needed entry 24, so no pair matched its rail code and
+       every pair left every cluster out.
+     - Medium
+     - The pair's entry is taken from the highest of the base codes and the
+       held codes of clusters with a clock fault.
+     - ``climb_clock_fault``.
 
 2 Second review
 ===============

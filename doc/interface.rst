@@ -298,7 +298,7 @@ Offset      Name                 Type  Content
 0x088       PROXY_SCALE          RO    Proxy calibration scale
 0x08C       CLIMB_BASE0..1       RO    Climber base codes, clusters 0-3, 4-7
 0x094       CLIMB_STATUS         RO    Sign pattern and pair state
-0x098       CLIMB_PAIRS          RO    Completed climber pairs
+0x098       CLIMB_PAIRS          RO    Climber pair count and state
 0x09C       CLIMB_STEP           RO    Climber step size per cluster
 0x0A0       ZONE_TEMP0..8        RO    Zone temperatures (0x0A0 to 0x0C0)
 0x0C4       DROOP_COUNT0..3      RO    Droop events, two clusters a word
@@ -499,8 +499,10 @@ PROXY_SCALE         [15:0] proxy scale
 CLIMB_BASE0..1      climber base code per cluster
 CLIMB_STATUS        [7:0] sign pattern of the present pair, [15:8] clusters
                     whose last pair was discarded, [23:16] clusters left out
-                    of the present or last pair, [24] pair in progress
-CLIMB_PAIRS         [15:0] completed pairs
+                    of the present pair, [31:24] clusters parked at their
+                    entry top
+CLIMB_PAIRS         [15:0] completed pairs, [16] pair in progress, [17]
+                    budget cut, [18] halved δ, [28:24] pair entry
 CLIMB_STEP          [4c+3:4c] step size of cluster c
 ZONE_TEMP0..8       [9:0] zone temperature, [16] zone stale
 DROOP_COUNT0..3     [15:0] even cluster, [31:16] odd cluster
@@ -623,7 +625,6 @@ CLIMB_CFG0          3:0      DELTA                     4         Perturbation si
 CLIMB_CFG0          7:4      STEP_MIN                  1         Smallest step
 CLIMB_CFG0          11:8     STEP_MAX                  8         Largest step
 CLIMB_CFG0          14:12    FILT_K                    2         Gradient filter shift
-CLIMB_CFG0          19:16    RAIL_SHIFT                0         Rail term shift
 CLIMB_CFG0          31:24    KAPPA                     4         Elasticity bound, 1/64 units
 CLIMB_CFG1          15:0     SEED                      ACE1      LFSR seed
 CLIMB_CFG1          25:16    SETTLE_US                 5         Settle interval, µs
@@ -1937,22 +1938,28 @@ The climber searches for the frequency codes that give the most throughput
 under the power cap (cap-and-climb mode) or the most throughput per watt
 (energy-efficiency mode). It keeps a base code per cluster and perturbs all
 eight clusters at once with a pseudo-random sign pattern, in pairs of a +
-epoch and a − epoch. From the work and power measured in the two halves it
-forms a throughput gradient and a power gradient per cluster, filters them,
-and steps each base code up or down once per pair. Its requests enter the
-arbiter as the mode request (section 10.1), so every ceiling still applies to
-the grants.
+epoch and a − epoch. Its requests enter the arbiter as the mode request
+(section 10.1), so every ceiling still applies to the grants.
 
-All products of the pair-end computation are made on one 16×16 unsigned
-multiplier, one product per cycle, and there is no divider. Ratios are
-compared by cross-multiplication.
+The shared compute rail shapes the search. Every pair runs at one V/F entry of
+the compute table, so the two halves measure each cluster's own throughput and
+power gradients at one rail voltage. Each cluster then steps on the sign of its
+own gradients. A step that would take the rail into another entry is a
+crossing, decided from two rail estimates that the proxy forms at the two
+voltage codes. Every step up must fit a power budget taken from the present
+power and the window limits, so the climber never drives a window over its
+limit by its own steps.
+
+All products are made on one 16 × 16 unsigned multiplier, one product per
+cycle, and there is no divider. Ratios are compared by cross-multiplication.
 
 In this section *E* is the cycle of an epoch tick, and a value "in cycle *t*"
 is the value that the climber sees in that cycle. After a commit the climber
 sees the new active values from cycle *E* + 1 (section 6). ``sat16(x)`` clamps
 a signed value to −32768 to 32767, ``>>>`` is an arithmetic (floor) shift,
 ``>>`` a logical shift of an unsigned value, and ``msb(x)`` the index of the
-highest set bit of x (−1 for x = 0).
+highest set bit of x (−1 for x = 0). Every sum and difference is exact unless
+a width is given.
 
 14.1 Running and idle
 ---------------------
@@ -1967,8 +1974,8 @@ follows the arbiter's grant: in every cycle in which ``request[c]`` differs
 from ``grant[c]`` it takes the grant at the end of the cycle. The arbiter
 ignores the request in fixed and thermal-only mode, and at a mode entry the
 request already equals the present grant, so the entry causes no transition.
-The base codes, filters, step sizes and status words hold their values while
-idle. No other register of the climber changes while idle.
+The base codes, filters, step sizes, per-code terms and status words hold
+their values while idle. No other register of the climber changes while idle.
 
 The climber starts in the first cycle *R* in which it runs after a cycle in
 which it did not (a commit that enters a climbing mode, the end of the
@@ -1978,13 +1985,14 @@ cycle after reset release in which all conditions hold). At the end of cycle
 
 - every base code and every request take the grant of the cluster in cycle
   *R*, and the requests hold that value until the first pair starts,
-- every filtered gradient is cleared to 0,
+- every filtered gradient and every per-code term (section 14.5.4) is cleared
+  to 0,
 - every step size takes STEP_MIN (0 acts as 1),
 - every last direction is cleared (none), and every pair-to-pair reference is
   marked invalid,
 - the LFSR is loaded with SEED (0 acts as 0x0001),
-- CLIMB_STATUS bits 24 to 0 are cleared, and
-- event EV_CLIMB_START is reported (section 14.8).
+- CLIMB_STATUS, BUDGET_CUT and HALF_DELTA are cleared, ENTRY takes 0, and
+- event EV_CLIMB_START is reported (section 14.10).
 
 Every request resets to 255 (no limit). From then on the idle rule above or a
 start sets it.
@@ -1992,16 +2000,51 @@ start sets it.
 The climber stops in the first cycle in which it no longer runs (a disable, a
 safe point, or a commit that leaves the climbing modes). A pair in progress
 and a pair-end computation in progress are abandoned without counts or
-events, and CLIMB_STATUS.PAIR_ACTIVE clears at the end of that cycle. Cluster
-results already written by the abandoned computation (section 14.6) keep
-their new values. A stop and a start can follow in consecutive cycles, and the
-start then behaves as above.
+events, PAIR_ACTIVE and BUDGET_CUT clear at the end of that cycle, and an
+estimate not yet answered is no longer awaited. Cluster results already
+written by the abandoned computation (section 14.8) keep their new values. A
+stop and a start can follow in consecutive cycles, and the start then behaves
+as above.
 
 A change between the two climbing modes at a commit does not stop the
-climber. The new mode's step rule applies from the next pair-end computation
-that starts after the commit (section 14.9).
+climber. The new mode's rules apply from the next pair-end computation that
+starts after the commit (section 14.11).
 
-14.2 Pairs and requests
+14.2 Cluster limits and the pair entry
+--------------------------------------
+
+The cluster limits used by the climber are sampled in cycle *E* + 1 of each
+pair tick and used for that whole computation and the pair that follows:
+
+- ``F_LO``, the ``fcode`` of compute entry 0 (0 acts as 1),
+- the usable entries, 0 to *N*, where *N* is the highest compute entry whose
+  guarded code ``vcode + LL_GUARD_C`` is at most 255 (*N* = 0 when no entry
+  qualifies), and ``TOP`` = ``fcode(N)``, or F_LO when no entry qualifies,
+- ``F_HI_c = min(FMAX_c, TOP)``,
+- the pull-down ceiling ``C_c = min(limiter ceiling, thermal ceiling[c], oc,
+  FMAX_c)``, where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is
+  high and 255 otherwise, and the cluster's top ``hi_c = min(F_HI_c, C_c)``,
+- ``H_f``, the highest ``dvfs.fcode_held[c]`` over the clusters with
+  ``dvfs.clk_fault[c]`` high, or 0 when no cluster has a clock fault,
+- ``L_g``, the lowest of ``LIMIT_i − GUARD_i`` over the three windows, taken
+  as 0 when negative and as 65535 when above it,
+- ``P_t = min(limit.total_pwr, 65535)``, the latest µs total power.
+
+In this section ``fcode(i)`` and ``vcode(i)`` are the fields of compute entry
+*i*. The *entry of a code x* is the lowest usable entry *i* with ``fcode(i)
+≥ x``, or *N* when no usable entry qualifies. It is found by parallel compares
+and a priority select, as in the arbiter. For an entry *i*, ``F(i) =
+fcode(i)``, the lowest code of the entry is ``L(i) = fcode(i − 1) + 1`` for
+*i* > 0 and F_LO for *i* = 0, and its voltage code is ``V(i) = vcode(i) +
+LL_GUARD_C``.
+
+Each pair runs at one entry *e*, the entry of ``max(b_0, …, b_7, H_f)`` over
+the base codes with which the pair starts. The highest cluster then needs
+entry *e* in both halves, and no request passes ``F(e)``, so the rail stays at
+``V(e)`` throughout the pair unless a ceiling or a fault moves it. *e* is
+shown in CLIMB_PAIRS.ENTRY.
+
+14.3 Pairs and requests
 -----------------------
 
 The + epoch of a pair is an epoch whose pair phase is 0, and the − epoch is the
@@ -2010,29 +2053,34 @@ already shows the new phase, so a *pair tick* is an epoch tick with
 ``pair_phase`` = 0 and a *mid tick* is an epoch tick with ``pair_phase`` = 1.
 
 At every pair tick *E* in which the climber runs, other than its start cycle
-*R*, and no computation is in progress, the pair-end computation starts. It
-lasts to cycle *E* + 388. A pair that was in progress at *E* ends at *E*, and
-its results are computed (section 14.5). If no pair was in progress (the first
-pair tick after a start), the computation makes only the pull-down of section
-14.5.5. At the end of cycle *E* + 388 a new pair starts:
+*R*, and no computation is in progress, the pair-end computation starts. A
+pair that was in progress at *E* ends at *E*, and its results are computed
+(section 14.5 to 14.7). If no pair was in progress (the first pair tick after a
+start), no cluster is measured and the computation makes only the pull-down
+and the budget pass with no step. The computation ends in cycle *Z*, and at
+the end of cycle *Z* a new pair starts (section 14.8 gives *Z*):
 
 1. The LFSR advances 8 steps and the sign pattern *S* is its bits 7 to 0.
-2. Bit *c* of *S* gives the sign of cluster *c*: ``s_c = +1`` when the bit is
+   Bit *c* of *S* gives the sign of cluster *c*: ``s_c = +1`` when the bit is
    1, and −1 when it is 0.
-3. The codes of the two halves are formed from the new base codes ``b_c``:
+2. The new base codes ``b_c`` take their values (section 14.7), and the pair
+   entry *e* is found from them and ``H_f``.
+3. The perturbation of the pair is δ' (section 14.7.4).
+4. The codes of the two halves are
 
-   ``u_c = clamp(b_c + δ)``, ``d_c = clamp(b_c − δ)``
+   ``u_c = clamp_c(b_c + δ')``, ``d_c = clamp_c(b_c − δ')``,
 
-   where δ is DELTA (0 acts as 1) and ``clamp(x) = max(F_LO, min(x, F_HI_c))``
-   is taken on the exact signed value. *u* is the up code and *d* the down
-   code. The + epoch requests ``r+_c = u_c`` when ``s_c`` = +1 and ``d_c``
-   otherwise, and the − epoch requests the other code, ``r−_c``.
-4. ``request[c]`` takes ``r+_c``, CLIMB_STATUS.SIGN takes *S*,
-   CLIMB_STATUS.SKIPPED is cleared and CLIMB_STATUS.PAIR_ACTIVE is set.
+   with ``clamp_c(x) = max(lo_c, min(x, hi'_c))`` on the exact signed value,
+   ``hi'_c = min(F_HI_c, F(e))``, and ``lo_c = max(F_LO, L(e))`` when ``b_c ≥
+   L(e)`` and F_LO otherwise. *u* is the up code and *d* the down code. The +
+   epoch requests ``r+_c = u_c`` when ``s_c`` = +1 and ``d_c`` otherwise,
+   and the − epoch requests the other code, ``r−_c``.
+5. ``request[c]`` takes ``r+_c``, CLIMB_STATUS.SIGN takes *S*,
+   CLIMB_STATUS.SKIPPED is cleared, and PAIR_ACTIVE is set.
 
 PAIR_ACTIVE is set at the first pair start after a start and stays set until
 the climber stops. It is not cleared at a pair tick, so it also reads 1 from
-*E* to *E* + 388 while the computation runs between two pairs.
+*E* to *Z* while the computation runs between two pairs.
 
 At the mid tick *M* of a pair in progress, ``request[c]`` takes ``r−_c`` at
 the end of cycle *M*. The pair ends at the next pair tick.
@@ -2045,50 +2093,41 @@ x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1. One step is
 It is loaded only at a start, and advances only when a pair starts. A commit
 of a new SEED therefore takes effect at the next start.
 
-The cluster limits used by the climber are:
+14.4 Settle point, window and left-out clusters
+-----------------------------------------------
 
-- ``F_LO``, the ``fcode`` of compute entry 0 (0 acts as 1),
-- ``TOP``, the ``fcode`` of the highest compute entry whose guarded code
-  ``vcode + LL_GUARD_C`` is at most 255, or F_LO if no entry qualifies,
-- ``F_HI_c = min(FMAX_c, TOP)``.
+The epoch tick is µs tick 0 of its epoch. The settle point *P* of a half is
+µs tick number max(1, SETTLE_US) of the epoch. The half has no settle point
+when its epoch ends first, or when a pair-end computation is in progress in
+that cycle. SETTLE_US must therefore cover the computation (section 14.8) and
+the slowest transition, a rail raise plus a relock.
 
-The pull-down ceiling of cluster *c* is
-
-``C_c = min(limiter ceiling, thermal ceiling[c], oc, FMAX_c)``
-
-where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is high and 255
-otherwise. F_LO, TOP, F_HI and C are sampled in cycle *E* + 1 of each pair
-tick and used for that whole computation and the pair that follows.
-
-The step-up gate ``H`` is sampled in the same cycle *E* + 1. It is set when
-``limit.ceil_active`` is high, when ``limit.headroom`` is below 0, or when
-``limit.i_headroom`` is below 0 (section 14.5.3).
-
-14.3 Settle point and left-out clusters
----------------------------------------
-
-Each epoch of a pair has one settle point. The epoch tick is µs tick 0 of the
-epoch, and the settle point is the first µs tick *P* of the epoch that is at
-least max(1, SETTLE_US) µs ticks after it and at which no pair-end computation
-is in progress. If the epoch ends first, the half has no settle point. SETTLE_US
-must cover the computation (389 cycles) and the slowest transition, a rail
-raise plus a relock, or every moving cluster is left out.
+The measurement window of a half opens at the end of its settle-point cycle
+and closes at the end of the epoch tick that ends the half. A value sampled in
+cycle *t* belongs to the window when *P* < *t* ≤ *E*\ :sub:`end`.
 
 In the cycle of the settle point a cluster is left out of the pair when, in
 that cycle, ``dvfs.clk_busy[c]`` is high, ``dvfs.clk_fault[c]`` is high,
 ``dvfs.fcode_ack[c]`` differs from ``grant[c]``, or ``grant[c]`` differs from
 ``request[c]``. The last condition catches a half whose perturbation was cut
-by a ceiling or by the arbiter's clip. Such a half runs at a code the climber
-did not choose and is never measured. A half without a settle point
-leaves every cluster out. CLIMB_STATUS.SKIPPED collects the clusters left out
-in either half of the present pair.
+by a ceiling or by the arbiter's clip.
 
-14.4 Measurement
-----------------
+Every cluster is left out of the pair when any of the following holds:
 
-The measurement window of a half opens at the end of its settle-point cycle
-and closes at the end of the epoch tick that ends the half. A value sampled in
-cycle *t* belongs to the window when *P* < *t* ≤ *E*\ :sub:`end`.
+- a half has no settle point,
+- in a cycle of the settle point or of a half's window,
+  ``dvfs.vcode_ack[0]`` differs from ``V(e)`` of the pair,
+- the two windows saw different numbers of proxy samples (*n*\ :sub:`+` ≠
+  *n*\ :sub:`−`, section 14.4.1), or none.
+
+CLIMB_STATUS.SKIPPED collects the clusters left out at the settle points of
+the present pair. Its bits are set at the end of the settle-point cycle, or of
+the epoch tick that ends a half without a settle point (all eight). The rail
+and sample conditions are applied by the computation and are not shown in
+SKIPPED.
+
+14.4.1 Measurement
+~~~~~~~~~~~~~~~~~~
 
 Work. In every µs tick cycle *U* while running, the climber samples
 ``work_count[c]`` and forms ``w = (work_count[c](U) − work_count[c](U')) mod
@@ -2099,19 +2138,23 @@ point to the end of the epoch, exact modulo 2\ :sup:`48`. The first tick after
 a start only loads the previous sample.
 
 Power. In every cycle with ``proxy.rail_est_valid`` high that is in the
-window, ``proxy.cluster_pwr[c]`` is added to the 32-bit power sum ``P±_c``
-and ``proxy.rail_est`` to the 32-bit rail sum ``R±``. These sums cannot
-overflow for epochs up to 10,000 µs.
+window, ``proxy.cluster_pwr[c]`` is added to the 32-bit power sum ``P±_c``,
+``limit.total_pwr`` to the 32-bit total sum ``S±``, and 1 to the 16-bit
+sample count ``n±`` (saturating). The sums and counts are cleared at the
+settle point and cannot overflow for epochs up to 10,000 µs. The pair's
+sample count is ``n = n−``.
 
-14.5 Pair-end computation
--------------------------
+14.5 Gradients and step rule
+----------------------------
 
 For every cluster the half sums are mapped to the up and down half by the
 sign: ``T_u = T+`` and ``T_d = T−`` when ``s_c`` = +1, and the other way round
-otherwise. The same holds for P, R and the codes (``f_u = u_c``, ``f_d = d_c``
-of the ended pair). ``b`` is the base code with which the pair ran. A cluster
-is *measured* when a pair was in progress, it was not left out in either half,
-and no commit was made inside the pair.
+otherwise. The same holds for P and the codes (``f_u = u_c``, ``f_d = d_c`` of
+the ended pair). ``b`` is the base code with which the pair ran and ``g = f_u
+− f_d`` its gap. A cluster is *measured* when a pair was in progress, it was
+not left out, ``g`` > 0, and no commit was made inside the pair. A cluster
+that is not kept (section 14.5.1) keeps its filters, per-code terms, *k* and
+*h*, and takes no step of its own.
 
 14.5.1 Phase-change test
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2134,40 +2177,36 @@ The test is made for every measured cluster. With θ = PHASE_THR:
 
 A steady cluster's ratio ``T_u / T_d`` lies between 1 (memory-bound) and
 ``f_u / f_d`` (compute-bound), and the test flags a ratio outside that band
-widened by θ/256 on each side. A flagged cluster's pair is discarded, and the
-rail term is dropped for every cluster of the pair (section 14.5.2).
+widened by θ/256 on each side. A flagged cluster's pair is discarded for that
+cluster alone. A measured, unflagged cluster is *kept*.
 
 14.5.2 Gradient terms and filter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For every measured, unflagged (*kept*) cluster:
+For every kept cluster:
 
 ====================  ==============================================================
 Quantity              Definition
 ====================  ==============================================================
 ``ΔT``                ``T_u − T_d``, 49-bit signed
-``ΔP``                ``P_u − P_d``, 33-bit signed
-``ΔQ``                ``(R_u − R_d) − ΔP``, 34-bit signed, the rest of the rail
-``p``                 ``ΔP + (ΔQ >>> RAIL_SHIFT)``, or ``ΔP`` when any cluster of
-                      the pair is flagged
+``ΔP``                ``P_u − P_d``, 33-bit signed, the cluster's own power
 ``g_T``               ``sat16(ΔT >>> T_SHIFT)``
-``g_P``               ``sat16(p >>> P_SHIFT)``
+``g_P``               ``sat16(ΔP >>> P_SHIFT)``
 ``G_T``               ``G_T + ((g_T − G_T) >>> FILT_K)``, with ``g_T − G_T`` exact
 ``G_P``               ``G_P + ((g_P − G_P) >>> FILT_K)``
 ====================  ==============================================================
 
 ``G_T`` and ``G_P`` are the filtered gradients (CLIMB_GT, CLIMB_GP), and the
-rule of section 14.5.3 uses their new values. The rail term charges each
-cluster with the part of the rail's change that follows its sign, which
-includes the shared voltage moved by the fastest cluster.
+rule below uses their new values. Both halves run at one rail voltage, so
+``ΔP`` holds no share of a rail step.
 
 14.5.3 Step rule
 ~~~~~~~~~~~~~~~~
 
 The rule is evaluated twice per kept cluster, on the filtered pair
 ``(G_T, G_P)`` and on the raw pair ``(g_T, g_P)``, giving the directions
-``d_f`` and ``d_r`` in {−1, 0, +1}. λ is ``limit.lambda`` after its update at
-the pair tick, L = LAMBDA_SHIFT and D = DEAD_BAND. Products are exact.
+``d_f`` and ``d_r`` in {−1, 0, +1}. λ is ``limit.lambda`` in cycle *E* + 131,
+L = LAMBDA_SHIFT and D = DEAD_BAND. Products are exact.
 
 Cap rule. ``x = G_T·2^L − λ·G_P``. The direction is +1 when ``x > D·2^L``,
 −1 when ``x < −D·2^L`` and 0 otherwise.
@@ -2183,100 +2222,228 @@ Otherwise ``y = G_T·P_e − G_P·T_e``, and the direction is +1 when ``y > D·P
 −1 when ``y < −D·P_e`` and 0 otherwise. The choice is made once per cluster
 and applies to both evaluations.
 
-Elasticity. In energy-efficiency mode the directions stand only while the
-cluster's throughput elasticity over the pair is below κ = KAPPA/64.
-Otherwise both ``d_f`` and ``d_r`` become +1, whatever the rule gave. With
-``a`` and ``z`` from step 1 of section 14.5.1, ``Σf = f_u + f_d`` and ``Δf =
-f_u − f_d``, the elasticity is below κ when
+Elasticity. With ``a`` and ``z`` from step 1 of section 14.5.1, ``Σf = f_u +
+f_d`` and ``Δf = f_u − f_d``, the cluster's throughput elasticity over the
+pair is below κ = KAPPA/64 (the cluster is *inelastic*) when
 
-``64·(a − z)·Σf < (a + z)·(KAPPA·Δf)``.
+``64·(a − z)·Σf < (a + z)·(KAPPA·Δf)``,
 
-A memory-bound cluster whose pair straddles its knee is elastic, so it never
-steps further below the knee. A step that overshot the knee is climbed back,
-and the flip halves the step, so the cluster settles with its − half at the
-knee. A compute-bound cluster climbs to its limit in this mode.
+and the cluster is *elastic* otherwise. In both modes the verdict overrides
+the rule, for both ``d_f`` and ``d_r``:
 
-Step-up gate. While the gate ``H`` of the pair tick is set (section 14.2), a
-``d_f`` of +1 becomes 0, in both modes and after the elasticity test. The
-cluster then keeps *k*, *h* and its base (section 14.5.4), and its filters
-still update. A ``d_f`` of −1 is not affected. The gate stops the climber from
-pushing against the limiter while the limiter holds the rail at its cap.
+- energy-efficiency mode, elastic: both become +1,
+- cap-and-climb mode, inelastic: both become −1.
 
-14.5.4 Step size and base code
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A memory-bound cluster whose pair lies wholly above its knee is inelastic. In
+cap-and-climb mode it steps down toward the knee, because frequency above the
+knee buys no throughput. In energy-efficiency mode it follows the rule down
+until its pair straddles the knee, where it turns elastic and is sent back
+up. The flip halves the step (section 14.5.4), so the cluster parks with its −
+half at or above the knee and within one step of it.
+
+Agreement. The cluster's direction is ``d = d_f`` when ``d_r = d_f``, and 0
+otherwise, so a filter's lag never carries a cluster on past a knee.
+
+14.5.4 Step size and per-code terms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each cluster keeps a step size *k* (CLIMB_STEP) and a last direction *h*
 (none, up or down). With ``k_min = max(1, STEP_MIN)`` and ``k_max =
-max(k_min, STEP_MAX)``, a kept cluster with ``d_f ≠ 0`` updates:
+max(k_min, STEP_MAX)``, a kept cluster with ``d ≠ 0`` updates:
 
 ======================================================  ====================
 Condition                                               New *k* before clamp
 ======================================================  ====================
-*h* is not none and ``d_f ≠ h`` (a flip)                ``k >> 1``
-*h* is not none, ``d_f = h`` and ``d_r = d_f``          ``2·k``
-Otherwise                                               *k*
+*h* is not none and ``d ≠ h`` (a flip)                  ``k >> 1``
+*h* = ``d``                                             ``2·k``
+*h* is none                                             *k*
 ======================================================  ====================
 
-The new *k* is clamped to [k_min, k_max], *h* takes ``d_f``, and the base
-moves by ``d_f·k·δ`` codes. A kept cluster with ``d_f = 0`` keeps *k*, *h*
-and its base. The step is therefore counted in units of δ.
+The new *k* is clamped to [k_min, k_max], *h* takes ``d``, and the cluster's
+move is ``m = d·k·δ`` codes with δ = DELTA (0 acts as 1). A kept cluster with
+``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
+*h*.
 
-14.5.5 Pull-down and base clamp
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Every kept cluster also updates two per-code terms, kept from pair to pair
+for the budget and the crossings:
 
-At every pair-end computation every cluster, kept or not, takes
+- the cost per code ``q = (max(g_P, 0) · RECIP(g)) >> 15``,
+- the gain per code ``y = ±((|G_T| · RECIP(g)) >> 15)``, with the sign of
+  ``G_T``,
 
-``b ← max(F_LO, min(b + move, F_HI_c, C_c))``
+where ``RECIP(g) = ⌈32768 / g⌉`` for the gap *g* of 1 to 30, a constant
+table. *q* is in the units of ``g_P`` (budget units) and *y* in those of
+``G_T``, both per frequency code.
 
-on the exact signed value, where move is 0 unless the cluster was kept and
-stepped. The pull-down uses only the ceilings, never the grant, so the
-climber's own − half cannot lower its base.
+14.6 Targets and crossings
+--------------------------
 
-When the new base is below ``b + move``, a limit and not the step decided it.
-The cluster's *k* then takes k_min and *h* takes none, after the update of
-section 14.5.4. This keeps a cluster that was pulled down from jumping back
-by its old step size at the next pair.
+The base code of every cluster, measured or not, moves toward a target at
+each computation. For a level *j* of 0 to 8 the target is
 
-14.5.6 References and discards
+``t_c(j) = max(F_LO, min(b_c + v_c(j), hi_c, X_c))``,
+
+where ``v_c(j) = m_c`` when ``m_c ≤ 0``, ``v_c(j) = m_c >> j`` for a step up
+(``m_c`` > 0) at levels 0 to 7, and 0 for a step up at level 8. ``X_c`` is
+255 unless a crossing decision below sets it. Level 0 is the full step, each
+level halves every step up, and level 8 takes none. Step-downs and the
+pull-down to ``hi_c`` apply at every level, so the climber does not wind up
+against a ceiling, and the pull-down uses only the ceilings, never the grant.
+
+The *top* of level *j* is ``M_j = max(t_0(j), …, t_7(j), H_f)`` and its entry
+``e_j`` is the entry of ``M_j``. ``e* = e_0`` is the entry that the full step
+needs, taken before any ``X_c`` is set.
+
+14.6.1 Rail estimates
+~~~~~~~~~~~~~~~~~~~~~
+
+At every computation the climber asks the proxy for two rail estimates. In
+cycle *E* + 391 ``proxy.est_req`` is high for one cycle, with ``est_vcode[0]
+= V(e)`` and ``est_vcode[1] = V(e*)`` when ``e* > e``, and ``V(e − 1)``
+otherwise (``V(0)`` when *e* = 0). Both codes hold their values until the next
+request. The climber then waits for ``proxy.est_valid``. The first cycle *W*
+from *E* + 392 to *E* + 2439 with ``est_valid`` high gives ``R_0 =
+est_rail[0]`` and ``R_1 = est_rail[1]``, and the estimates are *present*. When
+no answer arrives, *W* is *E* + 2439 and the estimates are absent. An
+``est_valid`` in any other cycle is ignored.
+
+The predicted rail change, in budget units, is
+
+``D_R = min(65535, (min(|R_1 − R_0|, 65535) · n) >> P_SHIFT)``,
+
+and its weight is ``T_R = (λ · D_R) >> L``, in the units of ``G_T``. Both
+are 0 when the estimates are absent.
+
+14.6.2 Crossing up
+~~~~~~~~~~~~~~~~~~
+
+When ``e* > e``, the crossing set *X* holds the clusters with ``t_c(0) >
+F(e)``. Its gain is ``G_X = Σ y_c · (t_c(0) − F(e))`` over *X*. The crossing
+is taken when the estimates are present and
+
+- in cap-and-climb mode, ``G_X > T_R + D``,
+- in energy-efficiency mode, every cluster of *X* was kept and elastic in this
+  pair.
+
+Otherwise it is refused: every cluster of *X* takes ``X_c = F(e)`` and is
+reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min and *h* none
+at the end of the computation.
+
+14.6.3 Crossing down
+~~~~~~~~~~~~~~~~~~~~
+
+In cap-and-climb mode, when ``e* = e`` > 0, ``H_f ≤ F(e − 1)`` and the
+estimates are present, the clusters of the top entry *Y*, those with ``t_c(0)
+> F(e − 1)``, are moved down together when λ prices the saving above their
+lost throughput:
+
+``T_R > Σ y_c · (t_c(0) − F(e − 1)) + D``, summed over *Y*.
+
+Every cluster of *Y* then takes ``X_c = F(e − 1)``. No crossing down is made
+in energy-efficiency mode. There an elastic cluster is never moved down by a
+crossing, and the inelastic ones reach the lower entries by their own steps.
+
+14.7 Step budget
+----------------
+
+14.7.1 Headroom
+~~~~~~~~~~~~~~~
+
+The budget is kept in budget units, the units of ``g_P``: a window sum of
+*n* proxy samples shifted right by P_SHIFT. The headroom is
+
+``H = A − max(B, C)``, 33-bit signed,
+
+with ``A = (L_g · n) >> P_SHIFT``, ``B = (P_t · n) >> P_SHIFT`` and ``C =
+(S+ + S−) >> (1 + P_SHIFT)``. The present power is therefore the higher of the
+latest µs total and the pair's mean, never a window value, which lags the
+power by its time constant.
+
+14.7.2 Levels
+~~~~~~~~~~~~~
+
+The cost of level *j* is ``Q_j = Σ q_c · max(0, t_c(j) − b_c)`` over all eight
+clusters, each step priced from its own cost per code over the codes it
+actually moves. Level *j* from 0 to 7 fits when ``Q_j ≤ H`` and, if a crossing
+up was taken and ``e_j > e``, also
+
+``min(H − Q_j, 65535) · (V(e*) − V(e)) ≥ D_R · (V(e_j) − V(e))``,
+
+which scales the predicted rail change to the level's entry. Level 8 always
+fits. The chosen level *J* is the lowest level that fits, and every new base
+code is ``b_c ← t_c(J)``. Step-downs are therefore always taken, and every step
+up is halved until the sum fits, down to none.
+
+14.7.3 Step size after a limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``b_c + m_c > hi_c`` and ``b_c + m_c > F_LO``, a ceiling or F_HI and not
+the step set the base. The cluster's *k* then takes k_min and *h* takes none,
+after the update of section 14.5.4. This keeps a cluster that was pulled down
+from jumping back by its old step size at the next pair. A budget cut leaves
+*k* and *h* as the step rule set them.
+
+14.7.4 Budget flag and δ
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``budget_cut`` (to the limiter, and CLIMB_PAIRS.BUDGET_CUT) takes, at the end
+of the computation, 1 when *J* > 0 and ``t_c(0) > b_c`` for some cluster, and 0
+otherwise. It holds until the next computation ends or the climber stops.
+While it is high the limiter raises λ as it would over the guard band (section
+9.3), so a cluster with poorer throughput per watt steps down and frees power
+for a better one.
+
+The next pair's perturbation is checked against the headroom left after the
+step. With the new sign pattern *S*, ``Q+ = Σ q_c`` over the clusters with
+``s_c`` = +1, ``Q− = Σ q_c`` over the others, and ``K = min(65535, max(Q+,
+Q−))``, the pair runs at ``δ' = δ`` when ``K · δ ≤ H − Q_J``, and at ``δ' =
+max(1, δ >> 1)`` otherwise. CLIMB_PAIRS.HALF_DELTA shows the second case.
+
+14.7.5 References and discards
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The pair-to-pair reference of a kept cluster takes ``M`` and the base ``b``
 with which the pair ran, and is valid unless a commit was made at the pair
-tick *E* that ended the pair. Any other outcome (left out, flagged, commit
-inside the pair) marks the reference invalid. A flagged or left-out cluster,
-and every cluster of a pair with a commit inside it, keeps its filters, and
-keeps *k* and *h* unless the pull-down of section 14.5.5 resets them.
+tick *E* that ended the pair. Any other outcome (not measured, flagged)
+marks the reference invalid.
 
-14.6 Timing
+14.8 Timing
 -----------
 
-The computation is a fixed schedule that does not depend on the data or the
-mode. The table below gives the cycles relative to the pair tick *E*. A value
-written "at *t*" changes at the clock edge that ends cycle *t* and is seen
-from *t* + 1.
+The computation follows a fixed schedule up to the estimate request, then
+waits for the estimates, and ends a fixed 128 cycles after *W*, in cycle ``Z
+= W + 128``. The table below gives the cycles relative to the pair tick *E*
+and to *W*. A value written "at *t*" changes at the clock edge that ends cycle
+*t* and is seen from *t* + 1.
 
 ===================================================  ===========================
 Action                                               Cycle
 ===================================================  ===========================
 Last work and power additions of the ended half      *E* + 1 to *E* + 3
-F_LO, TOP, F_HI, C, H sampled, commit seen           *E* + 1
+Cluster limits, ``H_f``, ``L_g``, ``P_t``, commit    *E* + 1
+seen
 Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 + 16c
-Gradients and step, cluster *c*                      *E* + 132 + 32c to *E* + 163 + 32c
-CLIMB_GT, CLIMB_GP, CLIMB_STEP, CLIMB_BASE of *c*    at *E* + 163 + 32c
-Requests, CLIMB_STATUS, CLIMB_PAIRS, PAIR_DISCARD,   at *E* + 388
-interrupt, pair event
+λ sampled                                            *E* + 131
+Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 163 + 32c
+CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
+terms of *c*
+Estimate request                                     *E* + 391
+Estimates taken                                      *W*, *E* + 392 to *E* + 2439
+Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 128
+PAIR_DISCARD, parked step reset, interrupt
+Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
 Idle request follows the grant                       at *t*, the cycle of the
                                                      difference
 Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
-A read between *E* + 1 and *E* + 388 can see some clusters updated and others
-not. The epoch must be longer than 389 cycles (EPOCH_US × CYCLES_PER_US), so
-that every computation ends before the next epoch tick. A pair tick that meets
-a computation still in progress starts no new one.
+A read between *E* + 1 and *Z* can see some clusters' gradients updated and
+others not. The computation ends at the latest in *E* + 2567, and the epoch
+must be longer than that. A pair tick that meets a computation still in
+progress starts no new one.
 
-14.7 Registers
+14.9 Registers
 --------------
 
 The climber's settings are in CLIMB_CFG0 to CLIMB_CFG3 and CLIMB_DEAD (section
@@ -2290,14 +2457,15 @@ DELTA             CLIMB_CFG0  4      Perturbation δ in codes (0 acts as 1), and
 STEP_MIN          CLIMB_CFG0  1      Smallest step size, in units of δ (0 acts as 1)
 STEP_MAX          CLIMB_CFG0  8      Largest step size, in units of δ
 FILT_K            CLIMB_CFG0  2      Filter shift
-RAIL_SHIFT        CLIMB_CFG0  0      Shift of the rest of the rail's change
-KAPPA             CLIMB_CFG0  0x04   Elasticity bound, 1/64 units (1/16)
+KAPPA             CLIMB_CFG0  0x04   Elasticity bound κ, 1/64 units
 SEED              CLIMB_CFG1  ACE1   LFSR seed, loaded at a start
-SETTLE_US         CLIMB_CFG1  5      Settle interval, µs (0 acts as 1)
+SETTLE_US         CLIMB_CFG1  5      Settle point, µs after the epoch tick
 T_SHIFT           CLIMB_CFG2  0      Right shift of ΔT and of the pair throughput
-P_SHIFT           CLIMB_CFG2  0      Right shift of the power term and pair power
+P_SHIFT           CLIMB_CFG2  0      Right shift of ΔP, the pair power and the
+                                     budget
 PHASE_THR         CLIMB_CFG2  0x10   Band widening θ, 1/256 units
-DEAD_BAND         CLIMB_DEAD  0      Dead band D of the step rule, G_T units
+DEAD_BAND         CLIMB_DEAD  0      Dead band D of the step rule and the
+                                     crossings, G_T units
 LAMBDA_SHIFT      CLIMB_CFG3  8      Binary point L of λ
 ================  ==========  =====  ===============================================
 
@@ -2309,8 +2477,11 @@ Register            Fields
 CLIMB_STATUS        [7:0] SIGN, the pattern of the present pair. [15:8] DISCARDED, the
                     clusters whose last ended pair was discarded (flagged, or all eight
                     for a commit inside the pair). [23:16] SKIPPED, clusters left out of
-                    the present pair so far. [24] PAIR_ACTIVE.
-CLIMB_PAIRS         [15:0] pairs ended while running, saturating
+                    the present pair so far. [31:24] PARKED, the clusters that the last
+                    computation stopped at F(e) for a refused crossing.
+CLIMB_PAIRS         [15:0] PAIRS, pairs ended while running, saturating. [16]
+                    PAIR_ACTIVE. [17] BUDGET_CUT. [18] HALF_DELTA, the present pair runs
+                    at δ'. [28:24] ENTRY, the entry *e* of the present pair.
 CLIMB_STEP          [4c+3:4c] step size *k* of cluster *c*
 CLIMB_BASE0..1      base code ``b`` of cluster *c*, byte c&3 of word c>>2
 CLIMB_GT0..3        ``G_T``, [15:0] even cluster, [31:16] odd cluster
@@ -2318,18 +2489,15 @@ CLIMB_GP0..3        ``G_P``, same layout
 PAIR_DISCARD        [15:0] pairs discarded, saturating
 ==================  ======================================================================
 
-All read 0 after reset. CLIMB_PAIRS and PAIR_DISCARD count at *E* + 388 of a
-pair tick that ends a pair. PAIR_DISCARD counts a pair once when a commit was
-made inside it or at least one cluster was flagged. IRQ_STATUS.PAIR_DISCARD
-is set in the same cases, in the same cycle.
+All read 0 after reset. PAIRS and PAIR_DISCARD count at *Z* of a computation
+that ends a pair. PAIR_DISCARD counts a pair once when a commit was made
+inside it or at least one cluster was flagged. IRQ_STATUS.PAIR_DISCARD is set
+in the same cases, in the same cycle. A cluster left out of a pair is not a
+discard. DISCARDED is written at every *Z* that ends a pair, and PARKED,
+BUDGET_CUT, HALF_DELTA and ENTRY at every *Z*.
 
-A cluster left out of a pair is not a discard. DISCARDED is written at every
-*E* + 388 that ends a pair. SKIPPED is cleared when a pair starts and bits are
-set at the settle points, at the end of the settle-point cycle (or of the tick
-that ends a half without one).
-
-14.8 Events
------------
+14.10 Events
+------------
 
 The climber reports the events below through its event source (source 4). It
 reports at most one event per cycle, and the valid is high for one cycle.
@@ -2341,18 +2509,21 @@ EV_CLIMB_START     *R* + 1                 MODE      SEED
 EV_PAIR_SKIP       *P* + 1, or *E* + 1     half      [7:0] clusters left out at this point,
                    of a half without a     (0 +,     [15:8] those of them with a clock fault
                    settle point            1 −)      (0 for a half without a settle point)
-EV_PHASE_CHANGE    *E* + 389               lowest    [7:0] flagged by the halves test,
+EV_PHASE_CHANGE    *Z* + 1                 lowest    [7:0] flagged by the halves test,
                                            flagged   [15:8] flagged by the pair-to-pair test
-EV_PAIR_DISCARD    *E* + 389               0         [7:0] 0xFF, [15:8] sign pattern of the pair
+EV_PAIR_DISCARD    *Z* + 1                 0         [7:0] 0xFF, [15:8] sign pattern of the pair
 =================  ======================  ========  ============================================
 
-EV_PAIR_SKIP is reported only when at least one cluster is left out at that
-point. EV_PAIR_DISCARD is reported for a pair with a commit inside it, and
-EV_PHASE_CHANGE for a pair with at least one flagged cluster. The two never
-meet, because a pair with a commit inside it is not tested.
+EV_PAIR_SKIP is reported only when at least one cluster is left out at the
+settle point. The rail and sample conditions of section 14.4 leave the pair
+out without an event. EV_PAIR_DISCARD is reported for a pair with a commit
+inside it, and EV_PHASE_CHANGE for a pair with at least one flagged cluster.
+The two never meet, because a pair with a commit inside it is not tested. A
+settle-point event and a pair-end event never meet, because the settle point
+of a half is never inside a computation.
 
-14.9 Meetings
--------------
+14.11 Meetings
+--------------
 
 The outcomes of events that meet are listed below.
 
@@ -2367,37 +2538,51 @@ Commit at the pair tick that ends a pair             The pair is not discarded. 
 Commit at a pair tick that enters a climbing mode    The climber starts at *E* + 1, and the first pair
                                                      tick after that starts the first pair. If the
                                                      next epoch is a − epoch, that is one epoch later.
-Commit at a mid tick that changes between the        The pair is discarded, and the next pair uses the
-climbing modes                                       new mode's rule. Filters and steps are kept.
+Commit at a mid tick that changes between the        The pair is discarded, and the next computation
+climbing modes                                       uses the new mode's rules. Filters and steps are
+                                                     kept.
 Commit that leaves the climbing modes                The climber stops at *E* + 1.
+Commit inside the computation (a skipped pair tick)  Settings are read live, so a later step of the
+                                                     computation can see the new values. Firmware
+                                                     avoids it by keeping the epoch longer than the
+                                                     computation.
 Clock fault or busy clock at the settle point        The cluster is left out of the pair.
 Clock fault after the settle point                   The pair is kept for that cluster unless the other
-                                                     half's settle point leaves it out.
+                                                     half's settle point leaves it out. Its held code
+                                                     enters ``H_f`` from the next pair tick.
 Ceiling change during the computation                Seen at the next pair tick. The values of cycle
                                                      *E* + 1 are used throughout.
-Headroom or ceiling state change during the          Seen at the next pair tick. The gate ``H`` of
-computation                                          cycle *E* + 1 is used throughout.
-Ceiling or clip cuts a half at its settle point      The cluster is left out of the pair.
-λ update at the pair tick                            Used (the limiter updates λ at *E* + 3).
-Disable, safe point or reset during the computation  Abandoned. Clusters already written keep their
-                                                     values. No count, interrupt or event.
+Ceiling cuts the top cluster in a half, so the       Every cluster is left out of the pair (rail
+rail leaves ``V(e)``                                 condition).
+Ceiling cuts a crossing (target above ``C_c``)       ``hi_c`` bounds the target first. The crossing set
+                                                     and ``e*`` are taken from the bounded targets.
+Crossing needs the estimates and none arrive         Crossing up refused (parked), no crossing down,
+                                                     the budget applies with ``D_R`` = 0.
+Estimates while compute telemetry is stale           Taken as given. The proxy forms both through its
+                                                     voltage map in either case (section 13).
+``est_valid`` outside the wait, or after a stop      Ignored.
+λ update at the pair tick                            Used (the limiter updates λ at *E* + 3, and the
+                                                     climber samples it at *E* + 131).
+Disable, safe point or reset during the              Abandoned. Clusters already written keep their
+computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
 Proxy valid in the cycle of the epoch tick           In the window of the ending half.
 Work tick at the settle point                        Loads the previous sample only.
 ===================================================  ==================================================
 
-14.10 Settings
+14.12 Settings
 --------------
 
-The step size doubles at most once per pair, from k_min. With the reset values
-(δ = 4, STEP_MIN 1, STEP_MAX 8) the base moves 4, 8, 16 and then 32 codes per
-pair, 316 codes in 12 pairs, so a climb from the safe code to the top of a
-table spanning 250 codes fits within 11 pairs even when the first pair is
-discarded. T_SHIFT and P_SHIFT must be chosen so that ``ΔT`` and the power
-term of one pair fit 16 bits at the plant's scale without falling to a few
-counts. The cap rule balances at λ = 2\ :sup:`L`·G_T / G_P, so LAMBDA_SHIFT
-must place that value inside LAMBDA_RANGE, where the limiter's integration
-reaches it within a few epochs.
+The step size doubles at most once per pair, from k_min. With DELTA 4,
+STEP_MIN 1 and STEP_MAX 8 the base moves 4, 8, 16 and then 32 codes per pair,
+316 codes in 12 pairs, so a climb from the safe code to the top of a table
+spanning 250 codes fits within 11 pairs even when the first pair is discarded.
+The budget halves any of these steps that would pass the cap. T_SHIFT and
+P_SHIFT must be chosen so that ``ΔT`` and ``ΔP`` of one pair fit 16 bits at the
+plant's scale without falling to a few counts, and so that the budget terms
+(``L_g · n >> P_SHIFT``) stay well inside 32 bits. The cap rule balances at
+λ = 2\ :sup:`L`·G_T / G_P, so LAMBDA_SHIFT must place that value inside
+LAMBDA_RANGE, where the limiter's integration reaches it within a few epochs.
 
 15 Log
 ======
