@@ -15,19 +15,22 @@ interface lyr_climb_if;
   logic   [NUM_CLUSTERS-1:0] skip_mask;
   logic   [NUM_CLUSTERS-1:0] parked;
   logic                      budget_cut;
+  logic                      half_delta;
+  logic   [    VF_IDX_W-1:0] entry;
   logic                      pair_active;
   count_t                    pair_count;
 
-  modport climb (
-    output request, base, step, grad_t_filt, grad_p_filt,
-    output sign_pattern, discard_mask, skip_mask, parked, budget_cut,
-    output pair_active, pair_count
+  modport climb(
+      output request, base, step, grad_t_filt, grad_p_filt,
+      output sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,
+      output pair_active, pair_count
   );
-  modport arb   (input request);
-  modport limit (input budget_cut);
-  modport regs  (
-    input request, base, step, grad_t_filt, grad_p_filt,
-    input sign_pattern, discard_mask, skip_mask, parked, pair_active, pair_count
+  modport arb(input request);
+  modport limit(input budget_cut);
+  modport regs(
+      input request, base, step, grad_t_filt, grad_p_filt,
+      input sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,
+      input pair_active, pair_count
   );
 
 endinterface

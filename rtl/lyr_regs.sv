@@ -609,9 +609,12 @@ module lyr_regs
 
     // Climber
     direct_word[DIR_CLIMB_STATUS] = {
-      7'd0, climb.pair_active, climb.skip_mask, climb.discard_mask, climb.sign_pattern
+      climb.parked, climb.skip_mask, climb.discard_mask, climb.sign_pattern
     };
-    direct_word[DIR_CLIMB_PAIRS] = 32'(climb.pair_count);
+    direct_word[DIR_CLIMB_PAIRS] = {
+      3'd0, climb.entry, 5'd0, climb.half_delta, climb.budget_cut, climb.pair_active,
+      climb.pair_count
+    };
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       direct_word[DIR_CLIMB_STEP][CLIMB_STEP_W*c+:CLIMB_STEP_W] = climb.step[c];
     end

@@ -204,7 +204,7 @@ package lyr_regs_pkg;
       SH_CLK_TMO:      return 32'hFFFF_00FF;
       SH_QUIET:        return 32'h0007_FFFF;
       SH_DROOP_CFG:    return 32'h0077_3F3F;
-      SH_CLIMB_CFG0:   return 32'hFF0F_7FFF;
+      SH_CLIMB_CFG0:   return 32'hFF00_7FFF;
       SH_CLIMB_CFG1:   return 32'h03FF_FFFF;
       SH_CLIMB_CFG2:   return 32'h00FF_3F3F;
       SH_CLIMB_DEAD:   return 32'h0000_FFFF;
