@@ -4,6 +4,7 @@
 
 module lyr_climb
   import lyr_pkg::*;
+  import lyr_climb_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -28,19 +29,18 @@ module lyr_climb
   // --------------------------------------------------------------------------
   // verilog_format: off
   localparam int unsigned CNT_W     = 9;
+  localparam int unsigned SLOT_W    = 8;
+  localparam int unsigned SUM_W     = 28;
+  localparam int unsigned HEAD_W    = 34;
   localparam int unsigned MUL_W     = 16;
   localparam int unsigned PROD_W    = 32;
   localparam int unsigned PSUM_W    = 32;
   localparam int unsigned REF_W     = WORK_SUM_W + 1;
   localparam int unsigned US_W      = 11;
   localparam int unsigned LFSR_W    = 16;
-  localparam int unsigned CODE_W    = FCODE_W + 2;
-  localparam logic [CNT_W-1:0] CNT_IRQ  = CNT_W'(386);
-  localparam logic [CNT_W-1:0] CNT_LAST = CNT_W'(387);
+  localparam logic [SLOT_W-1:0] SLOT_IRQ = SLOT_W'(159);
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
   // verilog_format: on
-
-  typedef logic signed [CODE_W-1:0] code_calc_t;
 
   // ==========================================================================
   // Run state
@@ -53,9 +53,9 @@ module lyr_climb
 
   assign run_now = cfg.enable && dvfs.running && !dvfs.safe_active &&
                    ((cfg.arb_cfg.mode == MODE_CLIMB) || (cfg.arb_cfg.mode == MODE_EFFIC));
-  assign start   = run_now && !run_q;
-  assign stop    = !run_now && run_q;
-  assign en_run  = start || stop;
+  assign start = run_now && !run_q;
+  assign stop = !run_now && run_q;
+  assign en_run = start || stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,46 +68,55 @@ module lyr_climb
   // ==========================================================================
   // Ticks and schedule
   // ==========================================================================
-  logic             pair_tick;
-  logic             mid_tick;
-  logic             go;
-  logic             seq_busy;
-  logic [CNT_W-1:0] seq_count;
-  logic             last;
-  logic             irq_due;
+  logic              pair_tick;
+  logic              mid_tick;
+  logic              go;
+  logic              seq_busy;
+  logic              seq_done;
+  logic              budget_busy;
+  logic              busy;
+  logic              last;
+  logic              irq_due;
+  logic              post_on;
+  logic [SLOT_W-1:0] slot;
 
   assign pair_tick = tick.epoch_tick && !tick.pair_phase;
   assign mid_tick  = tick.epoch_tick && tick.pair_phase;
-  assign go        = run_now && run_q && pair_tick && !seq_busy;
-  assign last      = seq_busy && (seq_count == CNT_LAST);
-  assign irq_due   = seq_busy && (seq_count == CNT_IRQ);
+  assign busy      = seq_busy || budget_busy;
+  assign go        = run_now && run_q && pair_tick && !busy;
+  assign irq_due   = post_on && (slot == SLOT_IRQ);
 
   // ==========================================================================
   // Pair and settle state
   // ==========================================================================
-  logic                    pair_open_q;
-  logic                    commit_in_pair_q;
-  logic [NUM_CLUSTERS-1:0] skip_q;
-  logic [US_W-1:0]         us_count_q;
-  logic                    settled_q;
-  logic                    window_q;
-  logic                    half_q;
-  logic [9:0]              settle_us;
-  logic                    settle_hit;
-  logic                    no_settle;
-  logic [NUM_CLUSTERS-1:0] left_now;
-  logic [NUM_CLUSTERS-1:0] fault_now;
+  logic                      pair_open_q;
+  logic                      commit_in_pair_q;
+  logic   [NUM_CLUSTERS-1:0] skip_q;
+  logic   [        US_W-1:0] us_count_q;
+  logic                      settled_q;
+  logic                      window_q;
+  logic                      half_q;
+  logic   [             9:0] settle_us;
+  logic                      settle_hit;
+  logic                      no_settle;
+  logic                      rail_off_q;
+  logic                      rail_moved;
+  logic                      en_rail_off;
+  vcode_t                    rail_code_q;
+  logic                      en_rail_code;
+  logic   [NUM_CLUSTERS-1:0] left_now;
+  logic   [NUM_CLUSTERS-1:0] fault_now;
   fcode_t [NUM_CLUSTERS-1:0] request_q;
-  logic                    en_pair_open;
-  logic                    en_commit_flag;
-  logic                    en_skip;
-  logic                    en_us_count;
-  logic                    en_settle;
+  logic                      en_pair_open;
+  logic                      en_commit_flag;
+  logic                      en_skip;
+  logic                      en_us_count;
+  logic                      en_settle;
 
-  assign settle_us  = (cfg.climb_cfg.settle_us == '0) ? 10'd1 : cfg.climb_cfg.settle_us;
+  assign settle_us = (cfg.climb_cfg.settle_us == '0) ? 10'd1 : cfg.climb_cfg.settle_us;
   assign settle_hit = tick.us_tick && !tick.epoch_tick && run_q && pair_open_q && !settled_q &&
-                      !seq_busy && ((us_count_q + US_W'(1)) >= US_W'(settle_us));
-  assign no_settle  = tick.epoch_tick && run_q && pair_open_q && !settled_q;
+                      !busy && ((us_count_q + US_W'(1)) == US_W'(settle_us));
+  assign no_settle = tick.epoch_tick && run_q && pair_open_q && !settled_q;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_left
     assign fault_now[c] = dvfs.clk_fault[c];
@@ -124,6 +133,30 @@ module lyr_climb
       pair_open_q <= 1'b0;
     end else if (en_pair_open) begin
       pair_open_q <= last && run_now;
+    end
+  end
+
+  // One rail code from the + settle point to the end of the pair. The code is
+  // taken from the rail, not from the entry, because a divider hop can run a
+  // clock one code above its request and hold the rail one entry higher.
+  assign en_rail_code = settle_hit && !tick.pair_phase;
+  assign rail_moved   = ((settle_hit && tick.pair_phase) || window_q) &&
+                        (dvfs.vcode_ack[RAIL_COMPUTE] != rail_code_q);
+  assign en_rail_off = (rail_moved && !rail_off_q) || last || start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rail_code_q <= '0;
+    end else if (en_rail_code) begin
+      rail_code_q <= dvfs.vcode_ack[RAIL_COMPUTE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rail_off_q <= 1'b0;
+    end else if (en_rail_off) begin
+      rail_off_q <= !last && !start;
     end
   end
 
@@ -195,7 +228,9 @@ module lyr_climb
   // ==========================================================================
   work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum;
   logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum;
-  logic      [1:0][PSUM_W-1:0]                   rail_sum;
+  logic      [1:0][      PSUM_W-1:0]             total_sum;
+  count_t    [1:0]                               samples;
+  logic                                          pair_ok;
 
   lyr_climb_meas #(
       .PSUM_W(PSUM_W)
@@ -210,38 +245,45 @@ module lyr_climb
       .open_half     (tick.pair_phase),
       .work_count    (work_count),
       .rail_est_valid(proxy.rail_est_valid),
-      .rail_est      (proxy.rail_est),
+      .total_pwr     (limit.total_pwr),
       .cluster_pwr   (proxy.cluster_pwr),
       .work_sum      (work_sum),
       .pwr_sum       (pwr_sum),
-      .rail_sum      (rail_sum)
+      .total_sum     (total_sum),
+      .samples       (samples)
   );
+
+  // Equal sample counts in the two windows, and the rail at the pair's entry
+  assign pair_ok = !rail_off_q && (samples[0] == samples[1]) && (samples[1] != '0);
 
   // ==========================================================================
   // Pair-end schedule and phase tests
   // ==========================================================================
-  logic [NUM_CLUSTERS-1:0]            sign_q;
-  fcode_t [NUM_CLUSTERS-1:0]          code_up_q;
-  fcode_t [NUM_CLUSTERS-1:0]          code_down_q;
-  fcode_t [NUM_CLUSTERS-1:0]          base;
-  logic [NUM_CLUSTERS-1:0][REF_W-1:0] ref_sum;
-  fcode_t [NUM_CLUSTERS-1:0]          ref_base;
-  logic [NUM_CLUSTERS-1:0]            ref_valid;
-  logic                               grad_mul_en;
-  logic [MUL_W-1:0]                   grad_mul_x;
-  logic [MUL_W-1:0]                   grad_mul_y;
-  logic [PROD_W-1:0]                  product;
-  logic                               pair_valid;
-  logic                               pair_commit;
-  logic                               end_commit;
-  logic [NUM_CLUSTERS-1:0]            measured;
-  logic [NUM_CLUSTERS-1:0]            flag_halves;
-  logic [NUM_CLUSTERS-1:0]            flag_pairs;
-  logic [NUM_CLUSTERS-1:0]            flagged;
-  logic                               seq_first;
-  logic                               grad_on;
-  logic [4:0]                         grad_slot;
-  logic [CLUSTER_IDX_W-1:0]           grad_cluster;
+  logic   [ NUM_CLUSTERS-1:0]            sign_q;
+  fcode_t [ NUM_CLUSTERS-1:0]            code_up_q;
+  fcode_t [ NUM_CLUSTERS-1:0]            code_down_q;
+  fcode_t [ NUM_CLUSTERS-1:0]            base;
+  logic   [ NUM_CLUSTERS-1:0][REF_W-1:0] ref_sum;
+  fcode_t [ NUM_CLUSTERS-1:0]            ref_base;
+  logic   [ NUM_CLUSTERS-1:0]            ref_valid;
+  logic                                  grad_mul_en;
+  logic   [        MUL_W-1:0]            grad_mul_x;
+  logic   [        MUL_W-1:0]            grad_mul_y;
+  logic                                  budget_mul_en;
+  logic   [        MUL_W-1:0]            budget_mul_x;
+  logic   [        MUL_W-1:0]            budget_mul_y;
+  logic   [       PROD_W-1:0]            product;
+  logic                                  pair_valid;
+  logic                                  pair_commit;
+  logic                                  end_commit;
+  logic   [ NUM_CLUSTERS-1:0]            measured;
+  logic   [ NUM_CLUSTERS-1:0]            flag_halves;
+  logic   [ NUM_CLUSTERS-1:0]            flag_pairs;
+  logic   [ NUM_CLUSTERS-1:0]            flagged;
+  logic                                  seq_first;
+  logic                                  grad_on;
+  logic   [              4:0]            grad_slot;
+  logic   [CLUSTER_IDX_W-1:0]            grad_cluster;
 
   lyr_climb_seq #(
       .CNT_W (CNT_W),
@@ -256,6 +298,7 @@ module lyr_climb
       .commit        (cfg.commit),
       .pair_open     (pair_open_q),
       .commit_in_pair(commit_in_pair_q),
+      .pair_ok       (pair_ok),
       .skip          (skip_q),
       .work_sum      (work_sum),
       .sign          (sign_q),
@@ -269,8 +312,11 @@ module lyr_climb
       .grad_mul_en   (grad_mul_en),
       .grad_mul_x    (grad_mul_x),
       .grad_mul_y    (grad_mul_y),
+      .budget_mul_en (budget_mul_en),
+      .budget_mul_x  (budget_mul_x),
+      .budget_mul_y  (budget_mul_y),
       .busy          (seq_busy),
-      .count         (seq_count),
+      .done          (seq_done),
       .first         (seq_first),
       .grad_on       (grad_on),
       .grad_slot     (grad_slot),
@@ -287,80 +333,213 @@ module lyr_climb
   assign flagged = flag_halves | flag_pairs;
 
   // ==========================================================================
-  // Gradients, step rule and base codes
+  // Gradients, step rule and cluster state
   // ==========================================================================
-  grad_t [NUM_CLUSTERS-1:0]  grad_t_filt;
-  grad_t [NUM_CLUSTERS-1:0]  grad_p_filt;
-  step_t [NUM_CLUSTERS-1:0]  step;
-  fcode_t                    f_lo;
-  fcode_t [NUM_CLUSTERS-1:0] f_hi;
+  grad_t   [NUM_CLUSTERS-1:0] grad_t_filt;
+  grad_t   [NUM_CLUSTERS-1:0] grad_p_filt;
+  step_t   [NUM_CLUSTERS-1:0] step;
+  fcode_t                     f_lo;
+  fcode_t  [NUM_CLUSTERS-1:0] f_hi;
+  fcode_t  [NUM_CLUSTERS-1:0] top;
+  move_t   [NUM_CLUSTERS-1:0] move;
+  cost_t   [NUM_CLUSTERS-1:0] cost;
+  grad_t   [NUM_CLUSTERS-1:0] gain;
+  logic    [NUM_CLUSTERS-1:0] elastic;
+  lambda_t                    lambda_held;
+  logic    [NUM_CLUSTERS-1:0] parked_now;
 
   lyr_climb_grad #(
       .MUL_W (MUL_W),
       .PROD_W(PROD_W),
       .PSUM_W(PSUM_W),
-      .REF_W (REF_W)
+      .REF_W (REF_W),
+      .MOVE_W(CLIMB_MOVE_W),
+      .COST_W(CLIMB_COST_W)
   ) u_grad (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .first        (seq_first),
-      .grad_on      (grad_on),
-      .grad_slot    (grad_slot),
-      .grad_cluster (grad_cluster),
-      .product      (product),
-      .start        (start),
-      .work_sum     (work_sum),
-      .pwr_sum      (pwr_sum),
-      .rail_sum     (rail_sum),
-      .sign         (sign_q),
-      .code_up      (code_up_q),
-      .code_down    (code_down_q),
-      .measured     (measured),
-      .flagged      (flagged),
-      .end_commit   (end_commit),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .first           (seq_first),
+      .grad_on         (grad_on),
+      .grad_slot       (grad_slot),
+      .grad_cluster    (grad_cluster),
+      .product         (product),
+      .start           (start),
+      .work_sum        (work_sum),
+      .pwr_sum         (pwr_sum),
+      .sign            (sign_q),
+      .code_up         (code_up_q),
+      .code_down       (code_down_q),
+      .measured        (measured),
+      .flagged         (flagged),
+      .end_commit      (end_commit),
       .cfg_delta       (cfg.climb_cfg.delta),
       .cfg_step_min    (cfg.climb_cfg.step_min),
       .cfg_step_max    (cfg.climb_cfg.step_max),
       .cfg_filt_k      (cfg.climb_cfg.filt_k),
-      .cfg_rail_shift  (cfg.climb_cfg.rail_shift),
       .cfg_kappa       (cfg.climb_cfg.kappa),
       .cfg_t_shift     (cfg.climb_cfg.t_shift),
       .cfg_p_shift     (cfg.climb_cfg.p_shift),
       .cfg_dead_band   (cfg.climb_cfg.dead_band),
       .cfg_lambda_shift(cfg.climb_cfg.lambda_shift),
-      .mode         (cfg.arb_cfg.mode),
-      .fmax         (cfg.arb_cfg.fmax),
-      .ll_guard     (cfg.arb_cfg.ll_guard[RAIL_COMPUTE]),
-      .vf           (cfg.vf[RAIL_COMPUTE]),
-      .limit_ceiling(limit.ceiling),
-      .ceil_active  (limit.ceil_active),
-      .headroom     (limit.headroom),
-      .i_headroom   (limit.i_headroom),
-      .therm_ceiling(therm.ceiling),
-      .oc_active    (telem.oc_active),
-      .oc_ceiling   (telem.oc_ceiling),
-      .lambda       (limit.lambda),
-      .grant        (grant.grant),
-      .mul_en       (grad_mul_en),
-      .mul_x        (grad_mul_x),
-      .mul_y        (grad_mul_y),
-      .base         (base),
-      .grad_t_filt  (grad_t_filt),
-      .grad_p_filt  (grad_p_filt),
-      .step         (step),
-      .ref_sum      (ref_sum),
-      .ref_base     (ref_base),
-      .ref_valid    (ref_valid),
-      .f_lo         (f_lo),
-      .f_hi         (f_hi)
+      .mode            (cfg.arb_cfg.mode),
+      .fmax            (cfg.arb_cfg.fmax),
+      .ll_guard        (cfg.arb_cfg.ll_guard[RAIL_COMPUTE]),
+      .vf              (cfg.vf[RAIL_COMPUTE]),
+      .limit_ceiling   (limit.ceiling),
+      .therm_ceiling   (therm.ceiling),
+      .oc_active       (telem.oc_active),
+      .oc_ceiling      (telem.oc_ceiling),
+      .lambda          (limit.lambda),
+      .base            (base),
+      .park_write      (last),
+      .parked          (parked_now),
+      .mul_en          (grad_mul_en),
+      .mul_x           (grad_mul_x),
+      .mul_y           (grad_mul_y),
+      .grad_t_filt     (grad_t_filt),
+      .grad_p_filt     (grad_p_filt),
+      .step            (step),
+      .ref_sum         (ref_sum),
+      .ref_base        (ref_base),
+      .ref_valid       (ref_valid),
+      .move            (move),
+      .cost            (cost),
+      .gain            (gain),
+      .elastic         (elastic),
+      .lambda_held     (lambda_held),
+      .f_lo            (f_lo),
+      .f_hi            (f_hi),
+      .top             (top)
+  );
+
+  // ==========================================================================
+  // Crossings, step budget and the next pair
+  // ==========================================================================
+  logic        [             3:0] chosen;
+  logic        [       SUM_W-1:0] chosen_sum;
+  logic signed [      HEAD_W-1:0] headroom;
+  logic                           any_rise;
+  logic        [            19:0] spread_delta;
+  fcode_t      [NUM_CLUSTERS-1:0] clamp;
+  fcode_t                         held_top;
+  logic        [  VF_ENTRIES-1:0] usable;
+  logic        [    VF_IDX_W-1:0] top_entry;
+  logic        [             3:0] delta_code;
+  logic        [    VF_IDX_W-1:0] entry;
+  fcode_t      [NUM_CLUSTERS-1:0] up_next;
+  fcode_t      [NUM_CLUSTERS-1:0] down_next;
+  logic        [NUM_CLUSTERS-1:0] parked;
+  logic                           budget_cut;
+  logic                           half_delta;
+  logic        [      LFSR_W-1:0] lfsr_q;
+  logic        [      LFSR_W-1:0] lfsr_next;
+
+  lyr_climb_budget #(
+      .MUL_W (MUL_W),
+      .PROD_W(PROD_W),
+      .PSUM_W(PSUM_W),
+      .SLOT_W(SLOT_W),
+      .SUM_W (SUM_W),
+      .HEAD_W(HEAD_W)
+  ) u_budget (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (stop),
+      .first           (seq_first),
+      .go              (seq_done),
+      .pair_valid      (pair_valid),
+      .effic           (cfg.arb_cfg.mode == MODE_EFFIC),
+      .cfg_delta       (cfg.climb_cfg.delta),
+      .cfg_p_shift     (cfg.climb_cfg.p_shift),
+      .cfg_lambda_shift(cfg.climb_cfg.lambda_shift),
+      .cfg_dead_band   (cfg.climb_cfg.dead_band),
+      .vf              (cfg.vf[RAIL_COMPUTE]),
+      .ll_guard        (cfg.arb_cfg.ll_guard[RAIL_COMPUTE]),
+      .limit           (cfg.limit_cfg.limit),
+      .limit_guard_band(cfg.limit_cfg.guard),
+      .total_pwr       (limit.total_pwr),
+      .clk_fault       (dvfs.clk_fault),
+      .fcode_held      (dvfs.fcode_held),
+      .f_lo            (f_lo),
+      .top             (top),
+      .move            (move),
+      .cost            (cost),
+      .gain            (gain),
+      .elastic         (elastic),
+      .kept            (measured & ~flagged),
+      .lambda          (lambda_held),
+      .samples         (samples[1]),
+      .total_sum       (total_sum),
+      .sign_next       (lfsr_next[NUM_CLUSTERS-1:0]),
+      .est_req         (proxy.est_req),
+      .est_vcode       (proxy.est_vcode),
+      .est_valid       (proxy.est_valid),
+      .est_rail        (proxy.est_rail),
+      .mul_en          (budget_mul_en),
+      .mul_x           (budget_mul_x),
+      .mul_y           (budget_mul_y),
+      .product         (product),
+      .base            (base),
+      .entry           (entry),
+      .busy            (budget_busy),
+      .done            (last),
+      .post_on         (post_on),
+      .slot            (slot),
+      .chosen          (chosen),
+      .chosen_sum      (chosen_sum),
+      .headroom        (headroom),
+      .any_rise        (any_rise),
+      .spread_delta    (spread_delta),
+      .parked_now      (parked_now),
+      .clamp           (clamp),
+      .held_top        (held_top),
+      .usable          (usable),
+      .top_entry       (top_entry),
+      .delta_code      (delta_code)
+  );
+
+  lyr_climb_pair #(
+      .SLOT_W(SLOT_W),
+      .SUM_W (SUM_W),
+      .HEAD_W(HEAD_W)
+  ) u_pair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .abort       (stop),
+      .last        (last),
+      .post_on     (post_on),
+      .slot        (slot),
+      .chosen      (chosen),
+      .chosen_sum  (chosen_sum),
+      .headroom    (headroom),
+      .any_rise    (any_rise),
+      .spread_delta(spread_delta),
+      .parked_now  (parked_now),
+      .clamp       (clamp),
+      .move        (move),
+      .top         (top),
+      .f_hi        (f_hi),
+      .f_lo        (f_lo),
+      .held_top    (held_top),
+      .usable      (usable),
+      .top_entry   (top_entry),
+      .vf          (cfg.vf[RAIL_COMPUTE]),
+      .delta_code  (delta_code),
+      .grant       (grant.grant),
+      .base        (base),
+      .up_next     (up_next),
+      .down_next   (down_next),
+      .entry       (entry),
+      .parked      (parked),
+      .budget_cut  (budget_cut),
+      .half_delta  (half_delta)
   );
 
   // ==========================================================================
   // Sign pattern
   // ==========================================================================
-  logic [LFSR_W-1:0] lfsr_q;
-  logic [LFSR_W-1:0] lfsr_next;
-  logic              en_lfsr;
+  logic en_lfsr;
 
   always_comb begin
     lfsr_next = lfsr_q;
@@ -386,34 +565,7 @@ module lyr_climb
   // ==========================================================================
   // Pair codes and requests
   // ==========================================================================
-  fcode_t [NUM_CLUSTERS-1:0] up_next;
-  fcode_t [NUM_CLUSTERS-1:0] down_next;
-  logic   [3:0]              delta;
-  logic                      en_codes;
-
-  assign delta = (cfg.climb_cfg.delta == '0) ? 4'd1 : cfg.climb_cfg.delta;
-
-  function automatic fcode_t clamp_code(input code_calc_t value, input fcode_t low,
-                                        input fcode_t high);
-    code_calc_t result;
-    result = value;
-    if (result > code_calc_t'({2'b00, high})) begin
-      result = code_calc_t'({2'b00, high});
-    end
-    if (result < code_calc_t'({2'b00, low})) begin
-      result = code_calc_t'({2'b00, low});
-    end
-    return result[FCODE_W-1:0];
-  endfunction
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      up_next[c]   = clamp_code(code_calc_t'({2'b00, base[c]}) + code_calc_t'({6'd0, delta}),
-                                f_lo, f_hi[c]);
-      down_next[c] = clamp_code(code_calc_t'({2'b00, base[c]}) - code_calc_t'({6'd0, delta}),
-                                f_lo, f_hi[c]);
-    end
-  end
+  logic en_codes;
 
   assign en_codes = last || start;
 
@@ -430,8 +582,8 @@ module lyr_climb
   end
 
   // Idle requests follow the grant, so a mode entry moves nothing
-  logic   [NUM_CLUSTERS-1:0] en_request;
-  logic                      take_minus;
+  logic [NUM_CLUSTERS-1:0] en_request;
+  logic                    take_minus;
 
   assign take_minus = mid_tick && run_q && run_now && pair_open_q;
 
@@ -457,14 +609,14 @@ module lyr_climb
   // ==========================================================================
   // Status and counters
   // ==========================================================================
-  logic [NUM_CLUSTERS-1:0] discard_q;
-  logic                    pair_active_q;
-  count_t                  pairs_q;
-  count_t                  discards_q;
-  logic                    pair_discarded;
-  logic                    en_status;
-  logic                    en_pairs;
-  logic                    en_discards;
+  logic   [NUM_CLUSTERS-1:0] discard_q;
+  logic                      pair_active_q;
+  count_t                    pairs_q;
+  count_t                    discards_q;
+  logic                      pair_discarded;
+  logic                      en_status;
+  logic                      en_pairs;
+  logic                      en_discards;
 
   assign pair_discarded = pair_valid && (pair_commit || (flagged != '0));
   assign en_status      = last || start || stop;
@@ -521,7 +673,7 @@ module lyr_climb
   // ==========================================================================
   event_t ev_q;
   event_t ev_next;
-  logic   en_event;
+  logic en_event;
   logic [CLUSTER_IDX_W-1:0] first_flag;
 
   always_comb begin
@@ -584,19 +736,24 @@ module lyr_climb
   assign stat.pair_discard_count = discards_q;
   assign events.ev_climb         = ev_q;
 
-  assign climb.request      = request_q;
-  assign climb.base         = base;
-  assign climb.step         = step;
-  assign climb.grad_t_filt  = grad_t_filt;
-  assign climb.grad_p_filt  = grad_p_filt;
-  assign climb.sign_pattern = sign_q;
-  assign climb.discard_mask = discard_q;
-  assign climb.skip_mask    = skip_q;
-  assign climb.pair_active  = pair_active_q;
-  assign climb.pair_count   = pairs_q;
-  assign climb.parked       = '0;
-  assign climb.budget_cut   = 1'b0;
-  assign proxy.est_req      = 1'b0;
-  assign proxy.est_vcode    = '0;
+  assign climb.request           = request_q;
+  assign climb.base              = base;
+  assign climb.step              = step;
+  assign climb.grad_t_filt       = grad_t_filt;
+  assign climb.grad_p_filt       = grad_p_filt;
+  assign climb.sign_pattern      = sign_q;
+  assign climb.discard_mask      = discard_q;
+  assign climb.skip_mask         = skip_q;
+  assign climb.pair_active       = pair_active_q;
+  assign climb.pair_count        = pairs_q;
+  assign climb.parked            = parked;
+  assign climb.budget_cut        = budget_cut;
+  assign climb.half_delta        = half_delta;
+  assign climb.entry             = entry;
+
+  // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
+  // ceiling's to act on
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg.climb_cfg.rail_shift, limit.i_headroom};
 
 endmodule

@@ -8,7 +8,9 @@ module lyr_climb_grad
     parameter int unsigned MUL_W  = 16,
     parameter int unsigned PROD_W = 32,
     parameter int unsigned PSUM_W = 32,
-    parameter int unsigned REF_W  = WORK_SUM_W + 1
+    parameter int unsigned REF_W  = WORK_SUM_W + 1,
+    parameter int unsigned MOVE_W = FCODE_W + 1,
+    parameter int unsigned COST_W = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,46 +18,43 @@ module lyr_climb_grad
     // Schedule
     input logic                     first,
     input logic                     grad_on,
-    input logic [4:0]               grad_slot,
+    input logic [              4:0] grad_slot,
     input logic [CLUSTER_IDX_W-1:0] grad_cluster,
-    input logic [PROD_W-1:0]        product,
+    input logic [       PROD_W-1:0] product,
     input logic                     start,
 
     // Pair data
-    input work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum,
-    input logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum,
-    input logic      [1:0][PSUM_W-1:0]                   rail_sum,
-    input logic      [NUM_CLUSTERS-1:0]                  sign,
-    input fcode_t    [NUM_CLUSTERS-1:0]                  code_up,
-    input fcode_t    [NUM_CLUSTERS-1:0]                  code_down,
-    input logic      [NUM_CLUSTERS-1:0]                  measured,
-    input logic      [NUM_CLUSTERS-1:0]                  flagged,
-    input logic                                          end_commit,
+    input work_sum_t [             1:0][NUM_CLUSTERS-1:0]             work_sum,
+    input logic      [             1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum,
+    input logic      [NUM_CLUSTERS-1:0]                               sign,
+    input fcode_t    [NUM_CLUSTERS-1:0]                               code_up,
+    input fcode_t    [NUM_CLUSTERS-1:0]                               code_down,
+    input logic      [NUM_CLUSTERS-1:0]                               measured,
+    input logic      [NUM_CLUSTERS-1:0]                               flagged,
+    input logic                                                       end_commit,
 
     // Settings and limits
-    input logic      [3:0]                 cfg_delta,
-    input logic      [3:0]                 cfg_step_min,
-    input logic      [3:0]                 cfg_step_max,
-    input logic      [2:0]                 cfg_filt_k,
-    input logic      [3:0]                 cfg_rail_shift,
-    input logic      [7:0]                 cfg_kappa,
-    input logic      [5:0]                 cfg_t_shift,
-    input logic      [5:0]                 cfg_p_shift,
-    input logic      [15:0]                cfg_dead_band,
-    input logic      [3:0]                 cfg_lambda_shift,
-    input mode_e                           mode,
-    input fcode_t    [NUM_CLUSTERS-1:0]    fmax,
-    input vcode_t                          ll_guard,
-    input vf_table_t                       vf,
-    input fcode_t                          limit_ceiling,
-    input logic                            ceil_active,
-    input headroom_t                       headroom,
-    input logic signed [SAMPLE_W:0]        i_headroom,
-    input fcode_t    [NUM_CLUSTERS-1:0]    therm_ceiling,
-    input logic                            oc_active,
-    input fcode_t                          oc_ceiling,
-    input lambda_t                         lambda,
-    input fcode_t    [NUM_CLUSTERS-1:0]    grant,
+    input logic      [             3:0] cfg_delta,
+    input logic      [             3:0] cfg_step_min,
+    input logic      [             3:0] cfg_step_max,
+    input logic      [             2:0] cfg_filt_k,
+    input logic      [             7:0] cfg_kappa,
+    input logic      [             5:0] cfg_t_shift,
+    input logic      [             5:0] cfg_p_shift,
+    input logic      [            15:0] cfg_dead_band,
+    input logic      [             3:0] cfg_lambda_shift,
+    input mode_e                        mode,
+    input fcode_t    [NUM_CLUSTERS-1:0] fmax,
+    input vcode_t                       ll_guard,
+    input vf_table_t                    vf,
+    input fcode_t                       limit_ceiling,
+    input fcode_t    [NUM_CLUSTERS-1:0] therm_ceiling,
+    input logic                         oc_active,
+    input fcode_t                       oc_ceiling,
+    input lambda_t                      lambda,
+    input fcode_t    [NUM_CLUSTERS-1:0] base,
+    input logic                         park_write,
+    input logic      [NUM_CLUSTERS-1:0] parked,
 
     // Multiplier operands
     output logic             mul_en,
@@ -63,15 +62,20 @@ module lyr_climb_grad
     output logic [MUL_W-1:0] mul_y,
 
     // State
-    output fcode_t [NUM_CLUSTERS-1:0]            base,
-    output grad_t  [NUM_CLUSTERS-1:0]            grad_t_filt,
-    output grad_t  [NUM_CLUSTERS-1:0]            grad_p_filt,
-    output step_t  [NUM_CLUSTERS-1:0]            step,
-    output logic   [NUM_CLUSTERS-1:0][REF_W-1:0] ref_sum,
-    output fcode_t [NUM_CLUSTERS-1:0]            ref_base,
-    output logic   [NUM_CLUSTERS-1:0]            ref_valid,
-    output fcode_t                               f_lo,
-    output fcode_t [NUM_CLUSTERS-1:0]            f_hi
+    output grad_t   [NUM_CLUSTERS-1:0]             grad_t_filt,
+    output grad_t   [NUM_CLUSTERS-1:0]             grad_p_filt,
+    output step_t   [NUM_CLUSTERS-1:0]             step,
+    output logic    [NUM_CLUSTERS-1:0][ REF_W-1:0] ref_sum,
+    output fcode_t  [NUM_CLUSTERS-1:0]             ref_base,
+    output logic    [NUM_CLUSTERS-1:0]             ref_valid,
+    output logic    [NUM_CLUSTERS-1:0][MOVE_W-1:0] move,
+    output logic    [NUM_CLUSTERS-1:0][COST_W-1:0] cost,
+    output grad_t   [NUM_CLUSTERS-1:0]             gain,
+    output logic    [NUM_CLUSTERS-1:0]             elastic,
+    output lambda_t                                lambda_held,
+    output fcode_t                                 f_lo,
+    output fcode_t  [NUM_CLUSTERS-1:0]             f_hi,
+    output fcode_t  [NUM_CLUSTERS-1:0]             top
 );
 
   // --------------------------------------------------------------------------
@@ -80,8 +84,8 @@ module lyr_climb_grad
   // verilog_format: off
   localparam int unsigned      SUM_W      = WORK_SUM_W + 1;
   localparam int unsigned      DP_W       = PSUM_W + 1;
-  localparam int unsigned      DQ_W       = PSUM_W + 2;
-  localparam int unsigned      PT_W       = PSUM_W + 3;
+  localparam int unsigned      GAP_W      = 5;
+  localparam int unsigned      RECIP_W    = 16;
   localparam int unsigned      NORM_W     = 6;
   localparam int unsigned      MANT_W     = 15;
   localparam int unsigned      ERR_W      = GRAD_W + 1;
@@ -94,9 +98,10 @@ module lyr_climb_grad
   typedef logic [NORM_W-1:0] norm_t;
   typedef logic signed [RULE_W-1:0] rule_t;
   typedef logic signed [PROD_W:0] term_t;
+  typedef logic [RECIP_W-1:0] recip_t;
 
   // Register enable of the limits
-  logic        en_limits;
+  logic                      en_limits;
 
   // ==========================================================================
   // Limits, taken in the cycle after the pair tick
@@ -106,7 +111,6 @@ module lyr_climb_grad
   fcode_t                    f_lo_q;
   fcode_t [NUM_CLUSTERS-1:0] f_hi_q;
   fcode_t [NUM_CLUSTERS-1:0] cap_q;
-  logic                      hold_up_q;
 
   // Highest compute entry whose guarded code stays within 8 bits
   always_comb begin
@@ -123,29 +127,32 @@ module lyr_climb_grad
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f_lo_q    <= '0;
-      f_hi_q    <= '0;
-      cap_q     <= '0;
-      hold_up_q <= 1'b0;
+      f_lo_q <= '0;
+      f_hi_q <= '0;
+      cap_q  <= '0;
     end else if (en_limits) begin
-      f_lo_q    <= f_lo_now;
-      hold_up_q <= ceil_active || headroom[HEADROOM_W-1] || i_headroom[SAMPLE_W];
+      f_lo_q <= f_lo_now;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         f_hi_q[c] <= min_fcode(fmax[c], top_now);
-        cap_q[c]  <= min_fcode(min_fcode(fmax[c], top_now),
-                               min_fcode(min_fcode(limit_ceiling, therm_ceiling[c]),
-                                         oc_active ? oc_ceiling : FCODE_MAX));
+        cap_q[c] <= min_fcode(
+            min_fcode(
+                fmax[c], top_now
+            ),
+            min_fcode(
+                min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX)
+        );
       end
     end
   end
 
   assign f_lo = f_lo_q;
   assign f_hi = f_hi_q;
+  assign top  = cap_q;
 
   // ==========================================================================
   // Gradient pass: slot and cluster
   // ==========================================================================
-  logic [4:0]               slot;
+  logic [              4:0] slot;
   logic [CLUSTER_IDX_W-1:0] cl;
 
   assign slot = grad_slot;
@@ -175,36 +182,27 @@ module lyr_climb_grad
   // --------------------------------------------------------------------------
   // Cluster data, up half and down half
   // --------------------------------------------------------------------------
-  logic                 up_half;
-  work_sum_t            t_up;
-  work_sum_t            t_down;
-  logic [PSUM_W-1:0]    p_up;
-  logic [PSUM_W-1:0]    p_down;
-  logic [PSUM_W-1:0]    r_up;
-  logic [PSUM_W-1:0]    r_down;
-  work_sum_t            t_up_q;
-  work_sum_t            t_down_q;
-  logic [PSUM_W-1:0]    p_up_q;
-  logic [PSUM_W-1:0]    p_down_q;
-  logic [PSUM_W-1:0]    r_up_q;
-  logic [PSUM_W-1:0]    r_down_q;
-  logic                 drop_rail_q;
-  fcode_t               f_up;
-  fcode_t               f_down;
-  logic                 kept;
-  logic                 drop_rail;
+  logic                   up_half;
+  work_sum_t              t_up;
+  work_sum_t              t_down;
+  logic      [PSUM_W-1:0] p_up;
+  logic      [PSUM_W-1:0] p_down;
+  work_sum_t              t_up_q;
+  work_sum_t              t_down_q;
+  logic      [PSUM_W-1:0] p_up_q;
+  logic      [PSUM_W-1:0] p_down_q;
+  fcode_t                 f_up;
+  fcode_t                 f_down;
+  logic                   kept;
 
-  assign up_half   = !sign[cl];
-  assign t_up      = work_sum[up_half][cl];
-  assign t_down    = work_sum[!up_half][cl];
-  assign p_up      = pwr_sum[up_half][cl];
-  assign p_down    = pwr_sum[!up_half][cl];
-  assign r_up      = rail_sum[up_half];
-  assign r_down    = rail_sum[!up_half];
-  assign f_up      = code_up[cl];
-  assign f_down    = code_down[cl];
-  assign kept      = measured[cl] && !flagged[cl];
-  assign drop_rail = |flagged;
+  assign up_half = !sign[cl];
+  assign t_up    = work_sum[up_half][cl];
+  assign t_down  = work_sum[!up_half][cl];
+  assign p_up    = pwr_sum[up_half][cl];
+  assign p_down  = pwr_sum[!up_half][cl];
+  assign f_up    = code_up[cl];
+  assign f_down  = code_down[cl];
+  assign kept    = measured[cl] && !flagged[cl];
 
   function automatic norm_t norm_shift(input logic [SUM_W-1:0] value);
     norm_t shift;
@@ -240,41 +238,37 @@ module lyr_climb_grad
   // ==========================================================================
   // Slots 0 to 7: cluster data, differences, sums, scaling and filter
   // ==========================================================================
-  logic        [WORK_W:0]           dt_low_q;
-  logic        [WORK_W:0]           st_low_q;
-  logic signed [DP_W-1:0]           dp_q;
-  logic        [DP_W-1:0]           sp_q;
-  logic signed [DP_W-1:0]           dr_q;
-  logic        [SUM_W-WORK_W-1:0]   dt_high_q;
-  logic        [SUM_W-WORK_W-1:0]   st_high_q;
-  logic signed [DQ_W-1:0]           dq_q;
-  norm_t                            half_norm_q;
-  logic signed [DQ_W-1:0]           dq_shift_q;
-  logic        [SUM_W-1:0]          tp_q;
-  logic        [DP_W-1:0]           pp_q;
-  mant_t                            up_q;
-  mant_t                            down_q;
-  logic signed [PT_W-1:0]           pt_q;
-  grad_t                            gt_raw_q;
-  norm_t                            eff_norm_q;
-  logic signed [GRAD_W-1:0]         dm_q;
-  logic        [GRAD_W-1:0]         sm_q;
-  grad_t                            gp_raw_q;
-  mant_t                            te_q;
-  mant_t                            pe_q;
-  logic signed [ERR_W-1:0]          et_q;
-  rule_t                            left_raw_q;
-  logic signed [ERR_W-1:0]          ep_q;
-  grad_t                            gt_new_q;
-  grad_t                            gp_new_q;
-  rule_t                            left_filt_q;
-  rule_t                            cap_band_q;
-  logic signed [SUM_W-1:0]          dt_full;
-  logic        [SUM_W-1:0]          st_full;
-  grad_t                            gt_old;
-  grad_t                            gp_old;
-  grad_t [NUM_CLUSTERS-1:0]         gt_q;
-  grad_t [NUM_CLUSTERS-1:0]         gp_q;
+  logic        [        WORK_W:0] dt_low_q;
+  logic        [        WORK_W:0] st_low_q;
+  logic signed [        DP_W-1:0] dp_q;
+  logic        [        DP_W-1:0] sp_q;
+  logic        [SUM_W-WORK_W-1:0] dt_high_q;
+  logic        [SUM_W-WORK_W-1:0] st_high_q;
+  norm_t                          half_norm_q;
+  logic        [       SUM_W-1:0] tp_q;
+  logic        [        DP_W-1:0] pp_q;
+  mant_t                          up_q;
+  mant_t                          down_q;
+  grad_t                          gt_raw_q;
+  norm_t                          eff_norm_q;
+  logic signed [      GRAD_W-1:0] dm_q;
+  logic        [      GRAD_W-1:0] sm_q;
+  grad_t                          gp_raw_q;
+  mant_t                          te_q;
+  mant_t                          pe_q;
+  logic signed [       ERR_W-1:0] et_q;
+  rule_t                          left_raw_q;
+  logic signed [       ERR_W-1:0] ep_q;
+  grad_t                          gt_new_q;
+  grad_t                          gp_new_q;
+  rule_t                          left_filt_q;
+  rule_t                          cap_band_q;
+  logic signed [       SUM_W-1:0] dt_full;
+  logic        [       SUM_W-1:0] st_full;
+  grad_t                          gt_old;
+  grad_t                          gp_old;
+  grad_t       [NUM_CLUSTERS-1:0] gt_q;
+  grad_t       [NUM_CLUSTERS-1:0] gp_q;
 
   assign dt_full = {dt_high_q, dt_low_q[WORK_W-1:0]};
   assign st_full = {st_high_q, st_low_q[WORK_W-1:0]};
@@ -284,47 +278,38 @@ module lyr_climb_grad
   // Slot 0: the cluster's sums, so that no adder follows the wide selects
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      t_up_q      <= '0;
-      t_down_q    <= '0;
-      p_up_q      <= '0;
-      p_down_q    <= '0;
-      r_up_q      <= '0;
-      r_down_q    <= '0;
-      drop_rail_q <= 1'b0;
+      t_up_q   <= '0;
+      t_down_q <= '0;
+      p_up_q   <= '0;
+      p_down_q <= '0;
     end else if (at(grad_state, 0)) begin
-      t_up_q      <= t_up;
-      t_down_q    <= t_down;
-      p_up_q      <= p_up;
-      p_down_q    <= p_down;
-      r_up_q      <= r_up;
-      r_down_q    <= r_down;
-      drop_rail_q <= drop_rail;
+      t_up_q   <= t_up;
+      t_down_q <= t_down;
+      p_up_q   <= p_up;
+      p_down_q <= p_down;
     end
   end
 
-  // Slot 1: low words, powers and rail
+  // Slot 1: low words and powers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dt_low_q <= '0;
       st_low_q <= '0;
       dp_q     <= '0;
       sp_q     <= '0;
-      dr_q     <= '0;
     end else if (at(grad_state, 1)) begin
       dt_low_q <= {1'b0, t_up_q[WORK_W-1:0]} - {1'b0, t_down_q[WORK_W-1:0]};
       st_low_q <= {1'b0, t_up_q[WORK_W-1:0]} + {1'b0, t_down_q[WORK_W-1:0]};
       dp_q     <= $signed({1'b0, p_up_q}) - $signed({1'b0, p_down_q});
       sp_q     <= {1'b0, p_up_q} + {1'b0, p_down_q};
-      dr_q     <= $signed({1'b0, r_up_q}) - $signed({1'b0, r_down_q});
     end
   end
 
-  // Slot 2: high parts, rest of the rail, shift of the halves
+  // Slot 2: high parts, shift of the halves
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dt_high_q   <= '0;
       st_high_q   <= '0;
-      dq_q        <= '0;
       half_norm_q <= '0;
     end else if (at(grad_state, 2)) begin
       dt_high_q   <= (SUM_W - WORK_W)'(t_up_q[WORK_SUM_W-1:WORK_W]) -
@@ -333,42 +318,33 @@ module lyr_climb_grad
       st_high_q   <= (SUM_W - WORK_W)'(t_up_q[WORK_SUM_W-1:WORK_W]) +
                      (SUM_W - WORK_W)'(t_down_q[WORK_SUM_W-1:WORK_W]) +
                      (SUM_W - WORK_W)'(st_low_q[WORK_W]);
-      dq_q        <= DQ_W'(dr_q) - DQ_W'(dp_q);
       half_norm_q <= norm_shift({1'b0, t_up_q | t_down_q});
     end
   end
 
-  // Slot 3: shifts of the rail term and the pair values, halves to 15 bits
+  // Slot 3: shifts of the pair values, halves to 15 bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dq_shift_q <= '0;
-      tp_q       <= '0;
-      pp_q       <= '0;
-      up_q       <= '0;
-      down_q     <= '0;
+      tp_q   <= '0;
+      pp_q   <= '0;
+      up_q   <= '0;
+      down_q <= '0;
     end else if (at(grad_state, 3)) begin
-      if (drop_rail_q) begin
-        dq_shift_q <= '0;
-      end else begin
-        dq_shift_q <= dq_q >>> cfg_rail_shift;
-      end
-      tp_q       <= st_full >> cfg_t_shift;
-      pp_q       <= sp_q >> cfg_p_shift;
-      up_q       <= MANT_W'(t_up_q >> half_norm_q);
-      down_q     <= MANT_W'(t_down_q >> half_norm_q);
+      tp_q   <= st_full >> cfg_t_shift;
+      pp_q   <= sp_q >> cfg_p_shift;
+      up_q   <= MANT_W'(t_up_q >> half_norm_q);
+      down_q <= MANT_W'(t_down_q >> half_norm_q);
     end
   end
 
-  // Slot 4: power term, raw throughput gradient, elasticity terms
+  // Slot 4: raw throughput gradient, elasticity terms
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pt_q       <= '0;
       gt_raw_q   <= '0;
       eff_norm_q <= '0;
       dm_q       <= '0;
       sm_q       <= '0;
     end else if (at(grad_state, 4)) begin
-      pt_q       <= PT_W'(dp_q) + PT_W'(dq_shift_q);
       gt_raw_q   <= sat_grad(dt_full >>> cfg_t_shift);
       eff_norm_q <= norm_shift(tp_q | SUM_W'(pp_q));
       dm_q       <= $signed({1'b0, up_q}) - $signed({1'b0, down_q});
@@ -385,7 +361,7 @@ module lyr_climb_grad
       et_q       <= '0;
       left_raw_q <= '0;
     end else if (at(grad_state, 5)) begin
-      gp_raw_q   <= sat_grad(SUM_W'(pt_q >>> cfg_p_shift));
+      gp_raw_q   <= sat_grad(SUM_W'(dp_q >>> cfg_p_shift));
       te_q       <= MANT_W'(tp_q >> eff_norm_q);
       pe_q       <= MANT_W'(pp_q >> eff_norm_q);
       et_q       <= ERR_W'(gt_raw_q) - ERR_W'(gt_old);
@@ -420,23 +396,23 @@ module lyr_climb_grad
   // ==========================================================================
   // Slots 9 to 21: products of the step rule, each two slots after its operands
   // ==========================================================================
-  term_t                     cap_term_raw_q;
-  term_t                     cap_term_filt_q;
-  rule_t                     x_raw_q;
-  rule_t                     x_filt_q;
-  logic                      cap_rule_q;
-  term_t                     eff_t_raw_q;
-  term_t                     eff_p_raw_q;
-  term_t                     eff_t_filt_q;
-  term_t                     eff_p_filt_q;
-  rule_t                     y_raw_q;
-  rule_t                     y_filt_q;
-  rule_t                     eff_band_q;
-  rule_t                     cap_band_neg_q;
-  rule_t                     eff_band_neg_q;
-  logic signed [ELAS_W-1:0]  elas_left_q;
-  logic [KAPPA_F_W-1:0]      kappa_f_q;
-  logic                      elastic_low_q;
+  term_t                       cap_term_raw_q;
+  term_t                       cap_term_filt_q;
+  rule_t                       x_raw_q;
+  rule_t                       x_filt_q;
+  logic                        cap_rule_q;
+  term_t                       eff_t_raw_q;
+  term_t                       eff_p_raw_q;
+  term_t                       eff_t_filt_q;
+  term_t                       eff_p_filt_q;
+  rule_t                       y_raw_q;
+  rule_t                       y_filt_q;
+  rule_t                       eff_band_q;
+  rule_t                       cap_band_neg_q;
+  rule_t                       eff_band_neg_q;
+  logic signed [   ELAS_W-1:0] elas_left_q;
+  logic        [KAPPA_F_W-1:0] kappa_f_q;
+  logic                        elastic_low_q;
 
   // Slots 9 and 10: lambda * G_P with its sign
   always_ff @(posedge clk) begin
@@ -554,8 +530,8 @@ module lyr_climb_grad
     if (!rst_n) begin
       elas_left_q <= '0;
     end else if (at(grad_state, 17)) begin
-      elas_left_q <= dm_q[GRAD_W-1] ? -$signed({1'b0, product << 6})
-                                    : $signed({1'b0, product << 6});
+      elas_left_q <= dm_q[GRAD_W-1] ? -$signed({1'b0, product << 6}) :
+          $signed({1'b0, product << 6});
     end
   end
 
@@ -576,24 +552,78 @@ module lyr_climb_grad
   end
 
   // ==========================================================================
-  // Slots 22 to 31: directions, step size, base and per-cluster state
+  // Slots 22 and 23: cost and gain per code
+  // ==========================================================================
+  // RECIP(g) = ceil(32768 / g) turns a change over the pair's gap into a
+  // change per code without a divider.
+  function automatic recip_t recip(input logic [GAP_W-1:0] width);
+    recip_t value;
+    value = '0;
+    for (int g = 1; g < (1 << GAP_W); g++) begin
+      if (int'(width) == g) begin
+        value = RECIP_W'((32768 + g - 1) / g);
+      end
+    end
+    return value;
+  endfunction
+
+  logic  [ GAP_W-1:0] gap;
+  logic  [COST_W-1:0] cost_new_q;
+  grad_t              gain_new_q;
+
+  assign gap = GAP_W'(f_up - f_down);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cost_new_q <= '0;
+    end else if (at(grad_state, 22)) begin
+      cost_new_q <= COST_W'(product >> 15);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_new_q <= '0;
+    end else if (at(grad_state, 23)) begin
+      gain_new_q <= gt_new_q[GRAD_W-1] ? -grad_t'(product >> 15) : grad_t'(product >> 15);
+    end
+  end
+
+  // λ is held for the whole pass from its first slot
+  lambda_t lambda_q;
+  logic    en_lambda;
+
+  assign en_lambda = at(grad_state, 0) && (cl == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lambda_q <= '0;
+    end else if (en_lambda) begin
+      lambda_q <= lambda;
+    end
+  end
+
+  assign lambda_held = lambda_q;
+
+  // ==========================================================================
+  // Slots 22 to 31: directions, step size and per-cluster state
   // ==========================================================================
   step_t step_new;
 
   lyr_climb_step #(
       .RULE_W(RULE_W),
-      .REF_W (REF_W)
+      .REF_W (REF_W),
+      .MOVE_W(MOVE_W),
+      .COST_W(COST_W)
   ) u_step (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (start),
-      .grant       (grant),
       .grad_state  (grad_state),
       .cl          (cl),
       .product     (product[FCODE_W-1:0]),
       .kept        (kept),
       .effic       (effic),
-      .hold_up     (hold_up_q),
       .step_min    (step_min),
       .step_max    (step_max),
       .end_commit  (end_commit),
@@ -609,17 +639,25 @@ module lyr_climb_grad
       .elastic_low (elastic_low_q),
       .gt_new      (gt_new_q),
       .gp_new      (gp_new_q),
+      .cost_new    (cost_new_q),
+      .gain_new    (gain_new_q),
       .pair_sum    (st_full),
+      .base_now    (base[cl]),
       .f_lo        (f_lo_q),
-      .cap         (cap_q[cl]),
+      .top         (cap_q[cl]),
+      .park_write  (park_write),
+      .parked      (parked),
       .step_new    (step_new),
-      .base        (base),
       .grad_t_filt (gt_q),
       .grad_p_filt (gp_q),
       .step        (step),
       .ref_sum     (ref_sum),
       .ref_base    (ref_base),
-      .ref_valid   (ref_valid)
+      .ref_valid   (ref_valid),
+      .move        (move),
+      .cost        (cost),
+      .gain        (gain),
+      .elastic     (elastic)
   );
 
   assign grad_t_filt = gt_q;
@@ -628,24 +666,50 @@ module lyr_climb_grad
   // ==========================================================================
   // Multiplier operands
   // ==========================================================================
-  assign mul_en = at(grad_state, 7) || at(grad_state, 8) || at(grad_state, 9) || at(grad_state, 10) || at(grad_state, 11) ||
-                  at(grad_state, 12) || at(grad_state, 13) || at(grad_state, 14) || at(grad_state, 15) || at(grad_state, 16) ||
-                  at(grad_state, 19) || at(grad_state, 24);
+  assign mul_en = at(
+      grad_state, 7
+  ) || at(
+      grad_state, 8
+  ) || at(
+      grad_state, 9
+  ) || at(
+      grad_state, 10
+  ) || at(
+      grad_state, 11
+  ) || at(
+      grad_state, 12
+  ) || at(
+      grad_state, 13
+  ) || at(
+      grad_state, 14
+  ) || at(
+      grad_state, 15
+  ) || at(
+      grad_state, 16
+  ) || at(
+      grad_state, 19
+  ) || at(
+      grad_state, 20
+  ) || at(
+      grad_state, 21
+  ) || at(
+      grad_state, 24
+  );
 
   always_comb begin
     mul_x = '0;
     mul_y = '0;
     case (slot)
       5'd7: begin
-        mul_x = lambda;
+        mul_x = lambda_q;
         mul_y = magnitude(gp_raw_q);
       end
       5'd8: begin
-        mul_x = lambda;
+        mul_x = lambda_q;
         mul_y = magnitude(gp_new_q);
       end
       5'd9: begin
-        mul_x = lambda;
+        mul_x = lambda_q;
         mul_y = MUL_W'(pe_q);
       end
       5'd10: begin
@@ -679,6 +743,14 @@ module lyr_climb_grad
       5'd19: begin
         mul_x = sm_q;
         mul_y = MUL_W'(kappa_f_q);
+      end
+      5'd20: begin
+        mul_x = gp_raw_q[GRAD_W-1] ? '0 : gp_raw_q;
+        mul_y = recip(gap);
+      end
+      5'd21: begin
+        mul_x = magnitude(gt_new_q);
+        mul_y = recip(gap);
       end
       5'd24: begin
         mul_x = MUL_W'(step_new);

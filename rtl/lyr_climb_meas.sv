@@ -21,13 +21,14 @@ module lyr_climb_meas
     // Samples
     input logic [NUM_CLUSTERS-1:0][WORK_W-1:0] work_count,
     input logic                                rail_est_valid,
-    input pwr_t                                rail_est,
+    input pwr_t                                total_pwr,
     input pwr_t [NUM_CLUSTERS-1:0]             cluster_pwr,
 
     // Sums of the + half (0) and the - half (1)
     output work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum,
     output logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum,
-    output logic      [1:0][PSUM_W-1:0]                   rail_sum
+    output logic      [1:0][      PSUM_W-1:0]             total_sum,
+    output count_t    [1:0]                               samples
 );
 
   // --------------------------------------------------------------------------
@@ -39,17 +40,17 @@ module lyr_climb_meas
   // verilog_format: on
 
   // Register enables
-  logic       en_take;
-  logic       en_seen;
-  logic       en_sample;
-  logic       en_add_flag;
-  logic [1:0] en_low;
-  logic       en_carry;
-  logic       en_carry_flag;
-  logic [1:0] en_high;
-  logic       en_pwr_flag;
-  logic       en_pwr;
-  logic [1:0] en_pwr_sum;
+  logic                     en_take;
+  logic                     en_seen;
+  logic                     en_sample;
+  logic                     en_add_flag;
+  logic  [             1:0] en_low;
+  logic                     en_carry;
+  logic                     en_carry_flag;
+  logic  [             1:0] en_high;
+  logic                     en_pwr_flag;
+  logic                     en_pwr;
+  logic  [             1:0] en_pwr_sum;
 
   // ==========================================================================
   // Work deltas
@@ -119,12 +120,12 @@ module lyr_climb_meas
   // ==========================================================================
   // 48-bit work sums, low word then carry into the high part
   // ==========================================================================
-  logic [1:0][NUM_CLUSTERS-1:0][ LOW_W-1:0] low_q;
-  logic [1:0][NUM_CLUSTERS-1:0][HIGH_W-1:0] high_q;
-  logic [     NUM_CLUSTERS-1:0]             carry_q;
-  logic                                     carry_flag_q;
-  logic                                     carry_half_q;
-  logic [1:0][NUM_CLUSTERS-1:0][   LOW_W:0] low_sum;
+  logic [             1:0][NUM_CLUSTERS-1:0][ LOW_W-1:0] low_q;
+  logic [             1:0][NUM_CLUSTERS-1:0][HIGH_W-1:0] high_q;
+  logic [NUM_CLUSTERS-1:0]                               carry_q;
+  logic                                                  carry_flag_q;
+  logic                                                  carry_half_q;
+  logic [             1:0][NUM_CLUSTERS-1:0][   LOW_W:0] low_sum;
 
   // One adder per half keeps the wide half select off the add path
   always_comb begin
@@ -136,9 +137,8 @@ module lyr_climb_meas
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assign en_low[h]  = (add_q && (add_half_q == 1'(h))) || (open && (open_half == 1'(h)));
-    assign en_high[h] = (carry_flag_q && (carry_half_q == 1'(h))) ||
-                        (open && (open_half == 1'(h)));
+    assign en_low[h] = (add_q && (add_half_q == 1'(h))) || (open && (open_half == 1'(h)));
+    assign en_high[h] = (carry_flag_q && (carry_half_q == 1'(h))) || (open && (open_half == 1'(h)));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -193,11 +193,11 @@ module lyr_climb_meas
   // ==========================================================================
   // Every estimate of one proxy round is in place at its rail valid, so all
   // nine values are taken in that cycle.
-  logic                     pwr_add_q;
-  logic                     pwr_half_q;
-  pwr_t [NUM_CLUSTERS-1:0]  pwr_q;
-  pwr_t                     rail_q;
-  logic                     pwr_take;
+  logic                    pwr_add_q;
+  logic                    pwr_half_q;
+  pwr_t [NUM_CLUSTERS-1:0] pwr_q;
+  pwr_t                    total_q;
+  logic                    pwr_take;
 
   assign pwr_take    = rail_est_valid && window && run;
   assign en_pwr_flag = pwr_take || pwr_add_q;
@@ -215,35 +215,42 @@ module lyr_climb_meas
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pwr_q  <= '0;
-      rail_q <= '0;
+      pwr_q   <= '0;
+      total_q <= '0;
     end else if (en_pwr) begin
-      pwr_q  <= cluster_pwr;
-      rail_q <= rail_est;
+      pwr_q   <= cluster_pwr;
+      total_q <= total_pwr;
     end
   end
 
-  logic [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum_q;
-  logic [1:0][PSUM_W-1:0]                   rail_sum_q;
+  logic   [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum_q;
+  logic   [1:0][      PSUM_W-1:0]             total_sum_q;
+  count_t [1:0]                               samples_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_pwr_half
-    assign en_pwr_sum[h] = (pwr_add_q && (pwr_half_q == 1'(h))) ||
-                           (open && (open_half == 1'(h)));
+    assign en_pwr_sum[h] = (pwr_add_q && (pwr_half_q == 1'(h))) || (open && (open_half == 1'(h)));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pwr_sum_q[h]  <= '0;
-        rail_sum_q[h] <= '0;
+        pwr_sum_q[h]   <= '0;
+        total_sum_q[h] <= '0;
+        samples_q[h]   <= '0;
       end else if (en_pwr_sum[h]) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           pwr_sum_q[h][c] <= open ? '0 : pwr_sum_q[h][c] + PSUM_W'(pwr_q[c]);
         end
-        rail_sum_q[h] <= open ? '0 : rail_sum_q[h] + PSUM_W'(rail_q);
+        total_sum_q[h] <= open ? '0 : total_sum_q[h] + PSUM_W'(total_q);
+        if (open) begin
+          samples_q[h] <= '0;
+        end else if (samples_q[h] != '1) begin
+          samples_q[h] <= samples_q[h] + COUNT_W'(1);
+        end
       end
     end
   end
 
-  assign pwr_sum  = pwr_sum_q;
-  assign rail_sum = rail_sum_q;
+  assign pwr_sum   = pwr_sum_q;
+  assign total_sum = total_sum_q;
+  assign samples   = samples_q;
 
 endmodule

@@ -19,32 +19,36 @@ module lyr_climb_seq
     input logic commit,
     input logic pair_open,
     input logic commit_in_pair,
+    input logic pair_ok,
     input logic [NUM_CLUSTERS-1:0] skip,
 
     // Pair data
-    input work_sum_t [1:0][NUM_CLUSTERS-1:0] work_sum,
-    input logic      [NUM_CLUSTERS-1:0]      sign,
-    input fcode_t    [NUM_CLUSTERS-1:0]      code_up,
-    input fcode_t    [NUM_CLUSTERS-1:0]      code_down,
-    input fcode_t    [NUM_CLUSTERS-1:0]      base,
-    input logic      [NUM_CLUSTERS-1:0][REF_W-1:0] ref_sum,
-    input fcode_t    [NUM_CLUSTERS-1:0]      ref_base,
-    input logic      [NUM_CLUSTERS-1:0]      ref_valid,
-    input logic      [7:0]                   phase_thr,
+    input work_sum_t [             1:0][NUM_CLUSTERS-1:0] work_sum,
+    input logic      [NUM_CLUSTERS-1:0]                   sign,
+    input fcode_t    [NUM_CLUSTERS-1:0]                   code_up,
+    input fcode_t    [NUM_CLUSTERS-1:0]                   code_down,
+    input fcode_t    [NUM_CLUSTERS-1:0]                   base,
+    input logic      [NUM_CLUSTERS-1:0][       REF_W-1:0] ref_sum,
+    input fcode_t    [NUM_CLUSTERS-1:0]                   ref_base,
+    input logic      [NUM_CLUSTERS-1:0]                   ref_valid,
+    input logic      [             7:0]                   phase_thr,
 
-    // Multiplier operands of the gradient pass
+    // Multiplier operands of the gradient and budget passes
     input logic             grad_mul_en,
     input logic [MUL_W-1:0] grad_mul_x,
     input logic [MUL_W-1:0] grad_mul_y,
+    input logic             budget_mul_en,
+    input logic [MUL_W-1:0] budget_mul_x,
+    input logic [MUL_W-1:0] budget_mul_y,
 
     // Schedule
     output logic                     busy,
-    output logic [CNT_W-1:0]         count,
+    output logic                     done,
     output logic                     first,
     output logic                     grad_on,
-    output logic [4:0]               grad_slot,
+    output logic [              4:0] grad_slot,
     output logic [CLUSTER_IDX_W-1:0] grad_cluster,
-    output logic [PROD_W-1:0]        product,
+    output logic [       PROD_W-1:0] product,
 
     // Pair outcome
     output logic                    pair_valid,
@@ -61,7 +65,8 @@ module lyr_climb_seq
   // verilog_format: off
   localparam logic [CNT_W-1:0] CNT_PHASE = CNT_W'(3);
   localparam logic [CNT_W-1:0] CNT_GRAD  = CNT_W'(131);
-  localparam logic [CNT_W-1:0] CNT_LAST  = CNT_W'(387);
+  localparam logic [CNT_W-1:0] CNT_CHECK = CNT_W'(2);
+  localparam logic [CNT_W-1:0] CNT_LAST  = CNT_W'(386);
   localparam int unsigned      NORM_W    = 6;
   localparam int unsigned      MANT_W    = 15;
   localparam int unsigned      SUM_W     = WORK_SUM_W + 1;
@@ -71,12 +76,12 @@ module lyr_climb_seq
   typedef logic [NORM_W-1:0] norm_t;
 
   // Register enables
-  logic        en_busy;
-  logic        en_count;
-  logic        en_latch;
-  logic        en_mul;
-  logic        en_operand;
-  logic        en_operand_flag;
+  logic                     en_busy;
+  logic                     en_count;
+  logic                     en_latch;
+  logic                     en_mul;
+  logic                     en_operand;
+  logic                     en_operand_flag;
 
   // ==========================================================================
   // Schedule counter
@@ -85,17 +90,17 @@ module lyr_climb_seq
   // pass are decoded from the next count and registered, so that the wide
   // operand and data selects start from flops.
   logic                     busy_q;
-  logic [CNT_W-1:0]         count_q;
+  logic [        CNT_W-1:0] count_q;
   logic                     last;
   logic                     busy_next;
-  logic [CNT_W-1:0]         count_next;
-  logic [6:0]               phase_next;
-  logic [7:0]               grad_next;
+  logic [        CNT_W-1:0] count_next;
+  logic [              6:0] phase_next;
+  logic [              7:0] grad_next;
   logic                     phase_on_q;
-  logic [3:0]               phase_slot_q;
+  logic [              3:0] phase_slot_q;
   logic [CLUSTER_IDX_W-1:0] phase_cl_q;
   logic                     grad_on_q;
-  logic [4:0]               grad_slot_q;
+  logic [              4:0] grad_slot_q;
   logic [CLUSTER_IDX_W-1:0] grad_cl_q;
 
   assign last       = busy_q && (count_q == CNT_LAST);
@@ -128,14 +133,14 @@ module lyr_climb_seq
       phase_on_q   <= busy_next && (count_next >= CNT_PHASE) && (count_next < CNT_GRAD);
       phase_slot_q <= phase_next[3:0];
       phase_cl_q   <= phase_next[4+:CLUSTER_IDX_W];
-      grad_on_q    <= busy_next && (count_next >= CNT_GRAD) && (count_next < CNT_LAST);
+      grad_on_q    <= busy_next && (count_next >= CNT_GRAD) && (count_next <= CNT_LAST);
       grad_slot_q  <= grad_next[4:0];
       grad_cl_q    <= grad_next[5+:CLUSTER_IDX_W];
     end
   end
 
   assign busy         = busy_q;
-  assign count        = count_q;
+  assign done         = last;
   assign grad_on      = grad_on_q;
   assign grad_slot    = grad_slot_q;
   assign grad_cluster = grad_cl_q;
@@ -148,8 +153,11 @@ module lyr_climb_seq
   logic                    end_commit_q;
   logic [NUM_CLUSTERS-1:0] measured_q;
 
+  logic                    check;
+
   assign first    = busy_q && (count_q == '0);
-  assign en_latch = go || first;
+  assign check    = busy_q && (count_q == CNT_CHECK);
+  assign en_latch = go || first || check;
 
   // The pair's own flags are taken at the tick. A commit at that tick is
   // normally seen one cycle later, and a pulse in the tick cycle counts too.
@@ -169,6 +177,13 @@ module lyr_climb_seq
         end_commit_q  <= end_commit_q || commit;
         measured_q    <= (pair_valid_q && !commit_in_pair) ? ~skip : '0;
       end
+
+      // The sample counts are complete two cycles after the tick
+      if (check) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          measured_q[c] <= measured_q[c] && pair_ok && (code_up[c] != code_down[c]);
+        end
+      end
     end
   end
 
@@ -181,7 +196,7 @@ module lyr_climb_seq
   // Phase pass: slot and cluster
   // ==========================================================================
   logic                     phase_on;
-  logic [3:0]               slot;
+  logic [              3:0] slot;
   logic [CLUSTER_IDX_W-1:0] cl;
 
   assign phase_on = phase_on_q;
@@ -228,28 +243,28 @@ module lyr_climb_seq
   // --------------------------------------------------------------------------
   // Slot registers
   // --------------------------------------------------------------------------
-  logic [WORK_W:0]        mean_low_q;
-  logic [SUM_W-WORK_W-1:0] mean_high_q;
-  logic [SUM_W-1:0]       mean_sum;
-  norm_t                  half_norm_q;
-  norm_t                  pair_norm_q;
-  mant_t                  up_q;
-  mant_t                  down_q;
-  mant_t                  high_mean_q;
-  mant_t                  low_mean_q;
-  fcode_t                 base_high_q;
-  fcode_t                 base_low_q;
-  logic [MUL_W-1:0]       width_q;
-  logic [MUL_W-1:0]       width_pair_q;
-  logic [PROD_W-1:0]      cross_q;
-  logic [PROD_W-1:0]      cross_pair_q;
-  logic [3:0]             test_q;
-  logic [NUM_CLUSTERS-1:0] flag_halves_q;
-  logic [NUM_CLUSTERS-1:0] flag_pairs_q;
-  logic [PROD_W-1:0]      mul_q;
-  logic [SUM_W-1:0]       high_sum;
-  logic [SUM_W-1:0]       low_sum;
-  logic                   present_high;
+  logic   [        WORK_W:0] mean_low_q;
+  logic   [SUM_W-WORK_W-1:0] mean_high_q;
+  logic   [       SUM_W-1:0] mean_sum;
+  norm_t                     half_norm_q;
+  norm_t                     pair_norm_q;
+  mant_t                     up_q;
+  mant_t                     down_q;
+  mant_t                     high_mean_q;
+  mant_t                     low_mean_q;
+  fcode_t                    base_high_q;
+  fcode_t                    base_low_q;
+  logic   [       MUL_W-1:0] width_q;
+  logic   [       MUL_W-1:0] width_pair_q;
+  logic   [      PROD_W-1:0] cross_q;
+  logic   [      PROD_W-1:0] cross_pair_q;
+  logic   [             3:0] test_q;
+  logic   [NUM_CLUSTERS-1:0] flag_halves_q;
+  logic   [NUM_CLUSTERS-1:0] flag_pairs_q;
+  logic   [      PROD_W-1:0] mul_q;
+  logic   [       SUM_W-1:0] high_sum;
+  logic   [       SUM_W-1:0] low_sum;
+  logic                      present_high;
 
   assign mean_sum     = {mean_high_q, mean_low_q[WORK_W-1:0]};
   assign present_high = (b_now >= b_ref);
@@ -356,8 +371,15 @@ module lyr_climb_seq
   // Band tests: low edge of the halves, high edge, then the same pair to pair
   logic en_test;
 
-  assign en_test = at(phase_state, 6) || at(phase_state, 9) || at(phase_state, 10) ||
-                   at(phase_state, 14);
+  assign en_test = at(
+      phase_state, 6
+  ) || at(
+      phase_state, 9
+  ) || at(
+      phase_state, 10
+  ) || at(
+      phase_state, 14
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,8 +427,8 @@ module lyr_climb_seq
   logic [MUL_W-1:0] mul_x;
   logic [MUL_W-1:0] mul_y;
   logic             phase_mul;
-  logic [8:0]       band_low;
-  logic [8:0]       band_high;
+  logic [      8:0] band_low;
+  logic [      8:0] band_high;
   logic [MUL_W-1:0] operand_x_q;
   logic [MUL_W-1:0] operand_y_q;
   logic             operand_valid_q;
@@ -455,12 +477,12 @@ module lyr_climb_seq
     endcase
     if (!phase_on) begin
       phase_mul = 1'b0;
-      mul_x     = grad_mul_x;
-      mul_y     = grad_mul_y;
+      mul_x     = budget_mul_en ? budget_mul_x : grad_mul_x;
+      mul_y     = budget_mul_en ? budget_mul_y : grad_mul_y;
     end
   end
 
-  assign en_operand      = ((phase_on && phase_mul) || grad_mul_en) && !abort;
+  assign en_operand      = ((phase_on && phase_mul) || grad_mul_en || budget_mul_en) && !abort;
   assign en_operand_flag = en_operand || operand_valid_q;
   assign en_mul          = operand_valid_q;
 

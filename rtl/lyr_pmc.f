@@ -36,10 +36,13 @@ rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
 rtl/lyr_proxy_est.sv
 rtl/lyr_proxy.sv
+rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
 rtl/lyr_climb_grad.sv
+rtl/lyr_climb_budget.sv
+rtl/lyr_climb_pair.sv
 rtl/lyr_climb.sv
 rtl/lyr_therm_sensor.sv
 rtl/lyr_therm_zone.sv

@@ -4,72 +4,54 @@
 
 module lyr_climb_sva
   import lyr_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                run_now,
-    input logic                                run_q,
-    input logic                                pair_tick,
-    input logic                                epoch_tick,
-    input logic                                seq_busy,
-    input logic [8:0]                          seq_count,
-    input logic                                last,
-    input logic                                window,
-    input logic                                settle_hit,
-    input logic                                pair_open,
-    input logic                                pair_active,
-    input fcode_t [NUM_CLUSTERS-1:0]           request,
-    input fcode_t [NUM_CLUSTERS-1:0]           grant,
-    input fcode_t [NUM_CLUSTERS-1:0]           code_up,
-    input fcode_t [NUM_CLUSTERS-1:0]           code_down,
-    input fcode_t [NUM_CLUSTERS-1:0]           base,
-    input step_t  [NUM_CLUSTERS-1:0]           step,
-    input logic   [NUM_CLUSTERS-1:0][1:0]      dir,
-    input logic   [NUM_CLUSTERS-1:0]           sign,
-    input fcode_t                              f_lo,
-    input fcode_t [NUM_CLUSTERS-1:0]           f_hi,
-    input logic                                irq,
-    input count_t                              discards,
-    input count_t                              pairs,
-    input logic                                ev_valid,
-    input logic [7:0]                          ev_code,
+#(
+    parameter int unsigned TOP_GROUPS    = 23,
+    parameter int unsigned MEAS_GROUPS   = 14,
+    parameter int unsigned SEQ_GROUPS    = 6,
+    parameter int unsigned GRAD_GROUPS   = 3,
+    parameter int unsigned BUDGET_GROUPS = 31,
+    parameter int unsigned PAIR_GROUPS   = 6
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           run_now,
+    input logic                           run_q,
+    input logic                           pair_tick,
+    input logic                           epoch_tick,
+    input logic                           busy,
+    input logic                           last,
+    input logic                           window,
+    input logic                           settle_hit,
+    input logic                           pair_open,
+    input logic                           pair_active,
+    input fcode_t [NUM_CLUSTERS-1:0]      request,
+    input fcode_t [NUM_CLUSTERS-1:0]      grant,
+    input fcode_t [NUM_CLUSTERS-1:0]      code_up,
+    input fcode_t [NUM_CLUSTERS-1:0]      code_down,
+    input fcode_t [NUM_CLUSTERS-1:0]      base,
+    input step_t  [NUM_CLUSTERS-1:0]      step,
+    input logic   [NUM_CLUSTERS-1:0][1:0] dir,
+    input logic   [NUM_CLUSTERS-1:0]      sign,
+    input fcode_t                         f_lo,
+    input fcode_t [NUM_CLUSTERS-1:0]      f_hi,
+    input logic                           irq,
+    input count_t                         discards,
+    input count_t                         pairs,
+    input logic                           ev_valid,
+    input logic   [             7:0]      ev_code,
+    input logic                           est_req,
+    input logic                           est_wait,
+    input logic   [             3:0]      chosen,
 
     // Register group enables
-    input logic                    en_run,
-    input logic                    en_pair_open,
-    input logic                    en_commit_flag,
-    input logic                    en_skip,
-    input logic                    en_us_count,
-    input logic                    en_settle,
-    input logic                    en_lfsr,
-    input logic                    en_codes,
-    input logic [NUM_CLUSTERS-1:0] en_request,
-    input logic                    en_status,
-    input logic                    en_pairs,
-    input logic                    en_discards,
-    input logic                    en_irq,
-    input logic                    en_event,
-    input logic                    en_take,
-    input logic                    en_seen,
-    input logic                    en_sample,
-    input logic                    en_add_flag,
-    input logic [1:0]              en_low,
-    input logic [1:0]              en_high,
-    input logic                    en_carry,
-    input logic                    en_carry_flag,
-    input logic                    en_pwr_flag,
-    input logic                    en_pwr,
-    input logic [1:0]              en_pwr_sum,
-    input logic                    en_busy,
-    input logic                    en_count,
-    input logic                    en_latch,
-    input logic                    en_operand,
-    input logic                    en_operand_flag,
-    input logic                    en_mul,
-    input logic [4:0]              phase_state,
-    input logic                    en_limits,
-    input logic [5:0]              grad_state,
-    input logic                    en_state
+    input logic [   TOP_GROUPS-1:0] top_en,
+    input logic [  MEAS_GROUPS-1:0] meas_en,
+    input logic [   SEQ_GROUPS-1:0] seq_en,
+    input logic [  GRAD_GROUPS-1:0] grad_en,
+    input logic [BUDGET_GROUPS-1:0] budget_en,
+    input logic [  PAIR_GROUPS-1:0] pair_en,
+    input logic [              4:0] phase_state,
+    input logic [              5:0] grad_state
 );
 
   // ==========================================================================
@@ -77,89 +59,100 @@ module lyr_climb_sva
   // ==========================================================================
   // The widths below add up to every flop of lyr_climb and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added to
-  // the unit must be added here too. The pair-end passes enable one group per
-  // slot, decoded here from the same slot registers as in the unit.
-  localparam int unsigned NUM_GROUPS = 77;
+  // the unit must be added here too. Each list follows the bit order of its
+  // enable vector, least significant first. The pair-end passes enable one
+  // group per slot, decoded here from the same slot registers as in the unit.
+  localparam int unsigned W_EVENT = $bits(event_t);
 
   // verilog_format: off
-  localparam int unsigned PASS_GROUPS = 34;
-  localparam int unsigned W_EVENT     = $bits(event_t);
-  localparam int unsigned W_STATE     = NUM_CLUSTERS * (FCODE_W + 2 * GRAD_W + CLIMB_STEP_W + 2 +
-                                                        (WORK_SUM_W + 1) + FCODE_W + 1);
-  // verilog_format: on
-
-  // Groups with their own enable: lyr_climb, lyr_climb_meas, lyr_climb_seq,
-  // then the limits and state of lyr_climb_grad
-  localparam int unsigned FIXED_W[NUM_GROUPS-PASS_GROUPS] = '{
-      1, 1, 1, NUM_CLUSTERS, 11, 3, 16, NUM_CLUSTERS * (1 + 2 * FCODE_W),
+  // run, pair open, commit, skipped, µs count, settle, rail flag, rail code,
+  // LFSR, codes, requests 0 to 7, status, pairs, discards, interrupt, event
+  localparam int unsigned TOP_W[TOP_GROUPS] = '{
+      1, 1, 1, NUM_CLUSTERS, 11, 3, 1, VCODE_W, 16, NUM_CLUSTERS * (1 + 2 * FCODE_W),
       FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W,
-      NUM_CLUSTERS + 1, COUNT_W, COUNT_W, 1, W_EVENT,
+      NUM_CLUSTERS + 1, COUNT_W, COUNT_W, 1, W_EVENT
+  };
+
+  // take, seen, sample, add flag, low sums, high sums, carry, carry flag,
+  // power flag, power samples, power sums of the two halves
+  localparam int unsigned MEAS_W[MEAS_GROUPS] = '{
       NUM_CLUSTERS * WORK_W, 3, 2 * NUM_CLUSTERS * WORK_W, 2,
       NUM_CLUSTERS * WORK_W, NUM_CLUSTERS * WORK_W,
       NUM_CLUSTERS * (WORK_SUM_W - WORK_W), NUM_CLUSTERS * (WORK_SUM_W - WORK_W),
-      NUM_CLUSTERS, 2, 2, (NUM_CLUSTERS + 1) * PWR_W, (NUM_CLUSTERS + 1) * 32,
-      (NUM_CLUSTERS + 1) * 32,
-      1, 9 + 8 + 9, 3 + NUM_CLUSTERS, 32, 1, 32,
-      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W + 1, W_STATE
+      NUM_CLUSTERS, 2, 2, (NUM_CLUSTERS + 1) * PWR_W,
+      NUM_CLUSTERS * 32 + 32 + COUNT_W, NUM_CLUSTERS * 32 + 32 + COUNT_W
   };
 
-  // Slot groups: phase pass slot, gradient pass slot (or -1), and width
-  localparam int PASS_SLOT[PASS_GROUPS] = '{
-      // phase pass: 1, 2, 3, 4, 7, 8, 11, 12, 15, the test bits (6) and the staged sums (0)
-      1, 2, 3, 4, 7, 8, 11, 12, 15, 6, 0,
-      -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
-      -1
+  // busy, count and pass decode, pair flags, operands, operand flag, product
+  localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 32, 1, 32};
+
+  // limits, λ, cluster state
+  localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
+      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W, 1096
   };
 
-  localparam int GRAD_SLOT[PASS_GROUPS] = '{
-      -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
-      1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27, 0
+  // limits, set-up, wait, slots, full-step targets, their top, request,
+  // members, estimates, rail difference, mean, rail cost, allowed, latest,
+  // weight, headroom, gain, compare, decide, clamp, level target, rise flag,
+  // level top, level sum, level entry, level left, level rest, rest product,
+  // chosen level, spread, spread times δ
+  localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
+      85, 3, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, 22, 82, 37, 49, 32, 16, 32, 32, 64, 67,
+      28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 16, 20
   };
 
-  localparam int unsigned PASS_W[PASS_GROUPS] = '{
-      33, 17 + 6, 2 * 15 + 6, 2 * 15 + 2 * FCODE_W, 16, 32, 16, 32, 2 * NUM_CLUSTERS, 4,
-      2 * WORK_SUM_W,
-      5 * 33, 17 + 17 + 34 + 6, 34 + 49 + 33 + 15 + 15, 35 + 16 + 6 + 16 + 16,
-      16 + 15 + 15 + 17 + 34, 16 + 17 + 34, 16 + 34, 33, 33 + 34, 34 + 1, 33, 33, 33 + 34, 33,
-      34 + 34, 34 + 34 + 33, 13, 1, 4, CLIMB_STEP_W + 4, FCODE_W, FCODE_W + 1,
-      2 * WORK_SUM_W + 4 * 32 + 1
+  // new bases, new top, new entry, entry edges, pair codes, pair start
+  localparam int unsigned PAIR_W[PAIR_GROUPS] = '{99, 9, 5, 20, 2 * NUM_CLUSTERS * FCODE_W, 79};
+
+  localparam int unsigned PHASE_GROUPS = 11;
+  localparam int unsigned SLOT_GROUPS  = 23;
+
+  // Phase pass: staged sums (0), 1, 2, 3, 4, 7, 8, 11, 12, the test bits and
+  // the flags (15)
+  localparam int PHASE_SLOT[PHASE_GROUPS] = '{0, 1, 2, 3, 4, 7, 8, 11, 12, -1, 15};
+  localparam int unsigned PHASE_W[PHASE_GROUPS] = '{
+      2 * WORK_SUM_W, 33, 17 + 6, 2 * 15 + 6, 2 * 15 + 2 * FCODE_W, 16, 32, 16, 32, 4,
+      2 * NUM_CLUSTERS
   };
+
+  // Gradient pass, one group per slot that writes
+  localparam int GRAD_SLOT[SLOT_GROUPS] = '{
+      0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27
+  };
+  localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
+      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 17, 24,
+      FCODE_W, 1
+  };
+  // verilog_format: on
 
   function automatic int unsigned group_total();
     int unsigned sum = 0;
-    for (int g = 0; g < NUM_GROUPS - PASS_GROUPS; g++) begin
-      sum += FIXED_W[g];
-    end
-    for (int g = 0; g < PASS_GROUPS; g++) begin
-      sum += PASS_W[g];
-    end
+    for (int g = 0; g < TOP_GROUPS; g++) sum += TOP_W[g];
+    for (int g = 0; g < MEAS_GROUPS; g++) sum += MEAS_W[g];
+    for (int g = 0; g < SEQ_GROUPS; g++) sum += SEQ_W[g];
+    for (int g = 0; g < GRAD_GROUPS; g++) sum += GRAD_W_LIST[g];
+    for (int g = 0; g < BUDGET_GROUPS; g++) sum += BUDGET_W[g];
+    for (int g = 0; g < PAIR_GROUPS; g++) sum += PAIR_W[g];
+    for (int g = 0; g < PHASE_GROUPS; g++) sum += PHASE_W[g];
+    for (int g = 0; g < SLOT_GROUPS; g++) sum += SLOT_W_LIST[g];
     return sum;
   endfunction
 
   localparam int unsigned GROUP_TOTAL = group_total();
 
-  logic [NUM_GROUPS-PASS_GROUPS-1:0] fixed_en;
-  logic [PASS_GROUPS-1:0]            pass_en;
-
-  assign fixed_en = {
-    en_state, en_limits,
-    en_mul, en_operand_flag, en_operand, en_latch, en_count, en_busy,
-    en_pwr_sum, en_pwr, en_pwr_flag, en_carry_flag, en_carry, en_high, en_low, en_add_flag,
-    en_sample, en_seen, en_take,
-    en_event, en_irq, en_discards, en_pairs, en_status, en_request,
-    en_codes, en_lfsr, en_settle, en_us_count, en_skip, en_commit_flag, en_pair_open, en_run
-  };
+  logic [PHASE_GROUPS-1:0] phase_en;
+  logic [ SLOT_GROUPS-1:0] slot_en;
 
   always_comb begin
-    for (int g = 0; g < PASS_GROUPS; g++) begin
-      pass_en[g] = ((PASS_SLOT[g] >= 0) && phase_state[4] &&
-                    (int'(phase_state[3:0]) == PASS_SLOT[g])) ||
-                   ((GRAD_SLOT[g] >= 0) && grad_state[5] &&
-                    (int'(grad_state[4:0]) == GRAD_SLOT[g]));
+    for (int g = 0; g < PHASE_GROUPS; g++) begin
+      phase_en[g] = phase_state[4] && (int'(phase_state[3:0]) == PHASE_SLOT[g]);
     end
     // The test bits are written in four slots
-    pass_en[9] = phase_state[4] && ((phase_state[3:0] == 4'd6) || (phase_state[3:0] == 4'd9) ||
-                                    (phase_state[3:0] == 4'd10) || (phase_state[3:0] == 4'd14));
+    phase_en[9] = phase_state[4] && ((phase_state[3:0] == 4'd6) || (phase_state[3:0] == 4'd9) ||
+                                     (phase_state[3:0] == 4'd10) || (phase_state[3:0] == 4'd14));
+    for (int g = 0; g < SLOT_GROUPS; g++) begin
+      slot_en[g] = grad_state[5] && (int'(grad_state[4:0]) == GRAD_SLOT[g]);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -174,16 +167,14 @@ module lyr_climb_sva
 
   always_comb begin
     low_now = 0;
-    for (int g = 0; g < NUM_GROUPS - PASS_GROUPS; g++) begin
-      if (!fixed_en[g]) begin
-        low_now += FIXED_W[g];
-      end
-    end
-    for (int g = 0; g < PASS_GROUPS; g++) begin
-      if (!pass_en[g]) begin
-        low_now += PASS_W[g];
-      end
-    end
+    for (int g = 0; g < TOP_GROUPS; g++) if (!top_en[g]) low_now += TOP_W[g];
+    for (int g = 0; g < MEAS_GROUPS; g++) if (!meas_en[g]) low_now += MEAS_W[g];
+    for (int g = 0; g < SEQ_GROUPS; g++) if (!seq_en[g]) low_now += SEQ_W[g];
+    for (int g = 0; g < GRAD_GROUPS; g++) if (!grad_en[g]) low_now += GRAD_W_LIST[g];
+    for (int g = 0; g < BUDGET_GROUPS; g++) if (!budget_en[g]) low_now += BUDGET_W[g];
+    for (int g = 0; g < PAIR_GROUPS; g++) if (!pair_en[g]) low_now += PAIR_W[g];
+    for (int g = 0; g < PHASE_GROUPS; g++) if (!phase_en[g]) low_now += PHASE_W[g];
+    for (int g = 0; g < SLOT_GROUPS; g++) if (!slot_en[g]) low_now += SLOT_W_LIST[g];
   end
 
   lyr_enable_census #(
@@ -202,50 +193,74 @@ module lyr_climb_sva
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  localparam logic [8:0] COUNT_LAST = 9'd387;
+  logic en_mul;
+  logic en_operand;
+  logic en_state;
+  logic en_codes;
+  logic en_lfsr;
+
+  assign en_mul     = seq_en[5];
+  assign en_operand = seq_en[3];
+  assign en_state   = grad_en[2];
+  assign en_codes   = top_en[9];
+  assign en_lfsr    = top_en[8];
 
   // Idle: the datapath holds its enables low
   a_idle_enables_low :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!run_now && !run_q && !seq_busy) |->
-      !(en_take || en_sample || en_pwr || (en_low != '0) || (en_pwr_sum != '0) || en_mul ||
-        en_state || en_limits || en_codes || en_lfsr))
+    (!run_now && !run_q && !busy) |->
+      !(meas_en[0] || meas_en[2] || meas_en[11] || (meas_en[5:4] != '0) ||
+        (meas_en[13:12] != '0) || en_mul || en_state || grad_en[0] || en_codes || en_lfsr ||
+        (budget_en[30:4] != '0) || (pair_en[4:0] != '0)))
   else $error("climber datapath enable high while idle");
 
   a_idle_request_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ($past(rst_n) && $past(!run_now)) |-> (request == $past(grant)))
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
+      !run_now
+  )) |-> (request == $past(
+      grant
+  )))
   else $error("idle request does not follow the grant");
 
-  a_schedule_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> (seq_count <= COUNT_LAST))
-  else $error("pair-end schedule ran past its last cycle, count %0d", seq_count);
-
   a_schedule_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) last |=> !seq_busy)
-  else $error("pair-end schedule still busy after its last cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) last |=> !busy)
+  else $error("pair-end computation still busy after its last cycle");
 
-  // Epochs shorter than the schedule are outside the operating range
+  // Epochs shorter than the computation are outside the operating range
   a_epoch_covers_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) (run_q && epoch_tick) |-> !seq_busy)
-  else $error("epoch tick during the pair-end computation, epoch shorter than 389 cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) (run_q && epoch_tick) |-> !busy)
+  else $error("epoch tick during the pair-end computation, epoch too short");
 
   a_window_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> !window)
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !window)
   else $error("measurement window open during the pair-end computation");
 
   a_settle_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) settle_hit |-> (!seq_busy && pair_open))
+  assert property (@(posedge clk) disable iff (!rst_n) settle_hit |-> (!busy && pair_open))
   else $error("settle point during the computation or outside a pair");
 
   a_mul_in_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) (en_operand || en_mul) |-> seq_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) (en_operand || en_mul) |-> busy)
   else $error("multiplier enabled outside the pair-end computation");
 
   a_operand_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
     (grad_state == {1'b1, 5'd19}) || (grad_state == {1'b1, 5'd24}) |-> en_operand)
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
+
+  a_estimate_request_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> (!est_req && est_wait))
+  else $error("estimate request not a single pulse followed by the wait");
+
+  a_estimate_request_in_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n) est_req |-> busy)
+  else $error("estimate request outside the pair-end computation");
+
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) last |-> (chosen <= 4'd8))
+  else $error("budget level %0d out of range", chosen);
 
   a_pair_open_active :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open |-> pair_active)
@@ -263,14 +278,25 @@ module lyr_climb_sva
     else $error("cluster %0d up code %0d below down code %0d", c, code_up[c], code_down[c]);
 
     a_codes_in_limits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(pair_open) |-> ((code_down[c] >= f_lo) && (code_up[c] <= max_fcode(f_hi[c], f_lo))))
-    else $error("cluster %0d pair codes %0d/%0d outside [%0d, %0d]", c, code_down[c], code_up[c],
-                f_lo, f_hi[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pair_open
+    ) |-> ((code_down[c] >= f_lo) && (code_up[c] <= max_fcode(
+        f_hi[c], f_lo
+    ))))
+    else
+      $error(
+          "cluster %0d pair codes %0d/%0d outside [%0d, %0d]",
+          c,
+          code_down[c],
+          code_up[c],
+          f_lo,
+          f_hi[c]
+      );
 
     a_plus_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(pair_open) |-> (request[c] == (sign[c] ? code_up[c] : code_down[c])))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pair_open
+    ) |-> (request[c] == (sign[c] ? code_up[c] : code_down[c])))
     else $error("cluster %0d + epoch request does not follow its sign", c);
 
     a_step_nonzero :
@@ -282,19 +308,26 @@ module lyr_climb_sva
     else $error("cluster %0d direction code 10", c);
 
     a_base_in_limits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(pair_open) |-> ((base[c] >= f_lo) && (base[c] <= max_fcode(f_hi[c], f_lo))))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pair_open
+    ) |-> ((base[c] >= f_lo) && (base[c] <= max_fcode(
+        f_hi[c], f_lo
+    ))))
     else $error("cluster %0d base %0d outside [%0d, %0d]", c, base[c], f_lo, f_hi[c]);
   end : g_cluster
 
   a_discard_irq_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    irq |=> ((discards == $past(discards) + 16'd1) || (discards == 16'hFFFF)))
+  assert property (@(posedge clk) disable iff (!rst_n) irq |=> ((discards == $past(
+      discards
+  ) + 16'd1) || (discards == 16'hFFFF)))
   else $error("PAIR_DISCARD interrupt without a count");
 
   a_discards_at_pair_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (discards != $past(discards)) |-> $past(last))
+  assert property (@(posedge clk) disable iff (!rst_n) (discards != $past(
+      discards
+  )) |-> $past(
+      last
+  ))
   else $error("PAIR_DISCARD counted outside a pair end");
 
   a_pairs_at_pair_end :
@@ -318,7 +351,7 @@ module lyr_climb_sva
   cover property (@(posedge clk) disable iff (!rst_n) $rose(run_q));
 
   c_stop_in_schedule :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_busy && !run_now);
+  cover property (@(posedge clk) disable iff (!rst_n) busy && !run_now);
 
   c_discard :
   cover property (@(posedge clk) disable iff (!rst_n) irq);
@@ -338,67 +371,117 @@ module lyr_climb_sva
 endmodule
 
 bind lyr_climb lyr_climb_sva u_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run_now       (run_now),
-    .run_q         (run_q),
-    .pair_tick     (pair_tick),
-    .epoch_tick    (tick.epoch_tick),
-    .seq_busy      (seq_busy),
-    .seq_count     (seq_count),
-    .last          (last),
-    .window        (window_q),
-    .settle_hit    (settle_hit),
-    .pair_open     (pair_open_q),
-    .pair_active   (pair_active_q),
-    .request       (request_q),
-    .grant         (grant.grant),
-    .code_up       (code_up_q),
-    .code_down     (code_down_q),
-    .base          (base),
-    .step          (step),
-    .dir           (u_grad.u_step.dir_q),
-    .sign          (sign_q),
-    .f_lo          (f_lo),
-    .f_hi          (f_hi),
-    .irq           (irq_q),
-    .discards      (discards_q),
-    .pairs         (pairs_q),
-    .ev_valid      (ev_q.valid),
-    .ev_code       (ev_q.code),
-    .en_run        (en_run),
-    .en_pair_open  (en_pair_open),
-    .en_commit_flag(en_commit_flag),
-    .en_skip       (en_skip),
-    .en_us_count   (en_us_count),
-    .en_settle     (en_settle),
-    .en_lfsr       (en_lfsr),
-    .en_codes      (en_codes),
-    .en_request    (en_request),
-    .en_status     (en_status),
-    .en_pairs      (en_pairs),
-    .en_discards   (en_discards),
-    .en_irq        (en_irq),
-    .en_event      (en_event),
-    .en_take        (u_meas.en_take),
-    .en_seen        (u_meas.en_seen),
-    .en_sample      (u_meas.en_sample),
-    .en_add_flag    (u_meas.en_add_flag),
-    .en_low         (u_meas.en_low),
-    .en_high        (u_meas.en_high),
-    .en_carry       (u_meas.en_carry),
-    .en_carry_flag  (u_meas.en_carry_flag),
-    .en_pwr_flag    (u_meas.en_pwr_flag),
-    .en_pwr         (u_meas.en_pwr),
-    .en_pwr_sum     (u_meas.en_pwr_sum),
-    .en_busy        (u_seq.en_busy),
-    .en_count       (u_seq.en_count),
-    .en_latch       (u_seq.en_latch),
-    .en_operand     (u_seq.en_operand),
-    .en_operand_flag(u_seq.en_operand_flag),
-    .en_mul         (u_seq.en_mul),
-    .phase_state    (u_seq.phase_state),
-    .en_limits      (u_grad.en_limits),
-    .grad_state     (u_grad.grad_state),
-    .en_state       (u_grad.u_step.en_state)
+    .clk(clk),
+    .rst_n(rst_n),
+    .run_now(run_now),
+    .run_q(run_q),
+    .pair_tick(pair_tick),
+    .epoch_tick(tick.epoch_tick),
+    .busy(busy),
+    .last(last),
+    .window(window_q),
+    .settle_hit(settle_hit),
+    .pair_open(pair_open_q),
+    .pair_active(pair_active_q),
+    .request(request_q),
+    .grant(grant.grant),
+    .code_up(code_up_q),
+    .code_down(code_down_q),
+    .base(base),
+    .step(step),
+    .dir(u_grad.u_step.dir_q),
+    .sign(sign_q),
+    .f_lo(f_lo),
+    .f_hi(f_hi),
+    .irq(irq_q),
+    .discards(discards_q),
+    .pairs(pairs_q),
+    .ev_valid(ev_q.valid),
+    .ev_code(ev_q.code),
+    .est_req(u_budget.est_req_q),
+    .est_wait(u_budget.wait_q),
+    .chosen(chosen),
+    .top_en({
+      en_event,
+      en_irq,
+      en_discards,
+      en_pairs,
+      en_status,
+      en_request,
+      en_codes,
+      en_lfsr,
+      en_rail_code,
+      en_rail_off,
+      en_settle,
+      en_us_count,
+      en_skip,
+      en_commit_flag,
+      en_pair_open,
+      en_run
+    }),
+    .meas_en({
+      u_meas.en_pwr_sum,
+      u_meas.en_pwr,
+      u_meas.en_pwr_flag,
+      u_meas.en_carry_flag,
+      u_meas.en_carry,
+      u_meas.en_high,
+      u_meas.en_low,
+      u_meas.en_add_flag,
+      u_meas.en_sample,
+      u_meas.en_seen,
+      u_meas.en_take
+    }),
+    .seq_en({
+      u_seq.en_mul,
+      u_seq.en_operand_flag,
+      u_seq.en_operand,
+      u_seq.en_latch,
+      u_seq.en_count,
+      u_seq.en_busy
+    }),
+    .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
+    .budget_en({
+      u_budget.en_spread_delta,
+      u_budget.en_spread,
+      u_budget.en_found,
+      u_budget.en_rest_product,
+      u_budget.en_level_rest,
+      u_budget.en_level_left,
+      u_budget.en_level_entry,
+      u_budget.en_level_sum,
+      u_budget.en_level_top,
+      u_budget.en_any_rise,
+      u_budget.en_level_target,
+      u_budget.en_clamp,
+      u_budget.en_decide,
+      u_budget.en_compare,
+      u_budget.en_gain_sum,
+      u_budget.en_head,
+      u_budget.en_weight,
+      u_budget.en_latest,
+      u_budget.en_allowed,
+      u_budget.en_rail_cost,
+      u_budget.en_mean,
+      u_budget.en_diff,
+      u_budget.en_rail,
+      u_budget.en_members,
+      u_budget.en_est,
+      u_budget.en_top0,
+      u_budget.en_target0,
+      u_budget.en_post,
+      u_budget.en_wait,
+      u_budget.en_prep,
+      u_budget.en_limits
+    }),
+    .pair_en({
+      u_pair.en_pair,
+      u_pair.en_codes_next,
+      u_pair.en_edges_next,
+      u_pair.en_entry_next,
+      u_pair.en_top_next,
+      u_pair.en_base_next
+    }),
+    .phase_state(u_seq.phase_state),
+    .grad_state(u_grad.grad_state)
 );
