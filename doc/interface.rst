@@ -2124,7 +2124,8 @@ pair tick and used for that whole computation and the pair that follows:
   ``dvfs.clk_fault[c]`` high, or 0 when no cluster has a clock fault,
 - ``L_g``, the lowest of ``LIMIT_i − GUARD_i`` over the three windows, taken
   as 0 when negative and as 65535 when above it,
-- ``P_t = min(limit.total_pwr, 65535)``, the latest µs total power.
+- ``P_t = min(limit.total_pwr, 65535)``, the latest µs total power,
+- LL_GUARD_C, for the voltage codes below.
 
 In this section ``fcode(i)`` and ``vcode(i)`` are the fields of compute entry
 *i*. The *entry of a code x* is the lowest usable entry *i* with ``fcode(i)
@@ -2137,8 +2138,10 @@ LL_GUARD_C``.
 Each pair runs at one entry *e*, the entry of ``max(b_0, …, b_7, H_f)`` over
 the base codes with which the pair starts. The highest cluster then needs
 entry *e* in both halves, and no request passes ``F(e)``, so the rail stays at
-``V(e)`` throughout the pair unless a ceiling or a fault moves it. *e* is
-shown in CLIMB_PAIRS.ENTRY.
+one code throughout the pair unless a ceiling or a fault moves it. That code
+is ``V(e)``, or the code of a higher entry when a divider hop runs a cluster
+one code above its request (section 10.3). *e* is shown in
+CLIMB_PAIRS.ENTRY.
 
 14.3 Pairs and requests
 -----------------------
@@ -2211,8 +2214,8 @@ by a ceiling or by the arbiter's clip.
 Every cluster is left out of the pair when any of the following holds:
 
 - a half has no settle point,
-- in a cycle of the settle point or of a half's window,
-  ``dvfs.vcode_ack[0]`` differs from ``V(e)`` of the pair,
+- in the cycle of the − settle point or of a half's window,
+  ``dvfs.vcode_ack[0]`` differs from its value at the + settle point,
 - the two windows saw different numbers of proxy samples (*n*\ :sub:`+` ≠
   *n*\ :sub:`−`, section 14.4.1), or none.
 
@@ -2301,7 +2304,7 @@ rule below uses their new values. Both halves run at one rail voltage, so
 
 The rule is evaluated twice per kept cluster, on the filtered pair
 ``(G_T, G_P)`` and on the raw pair ``(g_T, g_P)``, giving the directions
-``d_f`` and ``d_r`` in {−1, 0, +1}. λ is ``limit.lambda`` in cycle *E* + 131,
+``d_f`` and ``d_r`` in {−1, 0, +1}. λ is ``limit.lambda`` in cycle *E* + 132,
 L = LAMBDA_SHIFT and D = DEAD_BAND. Products are exact.
 
 Cap rule. ``x = G_T·2^L − λ·G_P``. The direction is +1 when ``x > D·2^L``,
@@ -2413,8 +2416,9 @@ are 0 when the estimates are absent.
 14.6.2 Crossing up
 ~~~~~~~~~~~~~~~~~~
 
-When ``e* > e``, the crossing set *X* holds the clusters with ``t_c(0) >
-F(e)``. Its gain is ``G_X = Σ y_c · (t_c(0) − F(e))`` over *X*. The crossing
+No crossing is tested at a computation that ends no pair (the first after
+a start). When ``e* > e``, the crossing set *X* holds the clusters with
+``t_c(0) > F(e)``. Its gain is ``G_X = Σ y_c · (t_c(0) − F(e))`` over *X*. The crossing
 is taken when the estimates are present and
 
 - in cap-and-climb mode, ``G_X > T_R + D``,
@@ -2430,7 +2434,8 @@ at the end of the computation.
 
 In cap-and-climb mode, when ``e* = e`` > 0, ``H_f ≤ F(e − 1)`` and the
 estimates are present, the clusters of the top entry *Y*, those with ``t_c(0)
-> F(e − 1)``, are moved down together when λ prices the saving above their
+> F(e − 1)``, are moved down together when every one of them was kept in this
+pair, so that its gain per code is fresh, and λ prices the saving above their
 lost throughput:
 
 ``T_R > Σ y_c · (t_c(0) − F(e − 1)) + D``, summed over *Y*.
@@ -2507,8 +2512,8 @@ marks the reference invalid.
 -----------
 
 The computation follows a fixed schedule up to the estimate request, then
-waits for the estimates, and ends a fixed 128 cycles after *W*, in cycle ``Z
-= W + 128``. The table below gives the cycles relative to the pair tick *E*
+waits for the estimates, and ends a fixed 160 cycles after *W*, in cycle ``Z
+= W + 160``. The table below gives the cycles relative to the pair tick *E*
 and to *W*. A value written "at *t*" changes at the clock edge that ends cycle
 *t* and is seen from *t* + 1.
 
@@ -2519,13 +2524,13 @@ Last work and power additions of the ended half      *E* + 1 to *E* + 3
 Cluster limits, ``H_f``, ``L_g``, ``P_t``, commit    *E* + 1
 seen
 Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 + 16c
-λ sampled                                            *E* + 131
+λ sampled                                            *E* + 132
 Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 163 + 32c
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Estimate request                                     *E* + 391
 Estimates taken                                      *W*, *E* + 392 to *E* + 2439
-Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 128
+Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
 PAIR_DISCARD, parked step reset, interrupt
 Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
@@ -2535,7 +2540,7 @@ Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
 A read between *E* + 1 and *Z* can see some clusters' gradients updated and
-others not. The computation ends at the latest in *E* + 2567, and the epoch
+others not. The computation ends at the latest in *E* + 2599, and the epoch
 must be longer than that. A pair tick that meets a computation still in
 progress starts no new one.
 
@@ -2649,7 +2654,7 @@ Clock fault after the settle point                   The pair is kept for that c
 Ceiling change during the computation                Seen at the next pair tick. The values of cycle
                                                      *E* + 1 are used throughout.
 Ceiling cuts the top cluster in a half, so the       Every cluster is left out of the pair (rail
-rail leaves ``V(e)``                                 condition).
+rail code moves                                      condition).
 Ceiling cuts a crossing (target above ``C_c``)       ``hi_c`` bounds the target first. The crossing set
                                                      and ``e*`` are taken from the bounded targets.
 Crossing needs the estimates and none arrive         Crossing up refused (parked), no crossing down,
@@ -2658,7 +2663,7 @@ Estimates while compute telemetry is stale           Taken as given. The proxy f
                                                      voltage map in either case (section 13).
 ``est_valid`` outside the wait, or after a stop      Ignored.
 λ update at the pair tick                            Used (the limiter updates λ at *E* + 3, and the
-                                                     climber samples it at *E* + 131).
+                                                     climber samples it at *E* + 132).
 Disable, safe point or reset during the              Abandoned. Clusters already written keep their
 computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
