@@ -347,6 +347,7 @@ module lyr_climb
   logic    [NUM_CLUSTERS-1:0] elastic;
   lambda_t                    lambda_held;
   logic    [NUM_CLUSTERS-1:0] parked_now;
+  logic    [             3:0] chosen;
 
   lyr_climb_grad #(
       .MUL_W (MUL_W),
@@ -393,6 +394,7 @@ module lyr_climb
       .base            (base),
       .park_write      (last),
       .parked          (parked_now),
+      .chosen          (chosen),
       .mul_en          (grad_mul_en),
       .mul_x           (grad_mul_x),
       .mul_y           (grad_mul_y),
@@ -415,7 +417,6 @@ module lyr_climb
   // ==========================================================================
   // Crossings, step budget and the next pair
   // ==========================================================================
-  logic        [             3:0] chosen;
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
   logic                           any_rise;
@@ -467,6 +468,7 @@ module lyr_climb
       .gain            (gain),
       .elastic         (elastic),
       .kept            (measured & ~flagged),
+      .budget_cut      (budget_cut),
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),

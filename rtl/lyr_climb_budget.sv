@@ -46,6 +46,7 @@ module lyr_climb_budget
     input grad_t   [NUM_CLUSTERS-1:0] gain,
     input logic    [NUM_CLUSTERS-1:0] elastic,
     input logic    [NUM_CLUSTERS-1:0] kept,
+    input logic                       budget_cut,
     input lambda_t                    lambda,
 
     // Pair sums
@@ -135,6 +136,7 @@ module lyr_climb_budget
   logic   [NUM_WINDOWS-1:0][PWR_W:0] limit_less_guard;
   logic   [           15:0]          limit_guard;
   fcode_t                            held_now;
+  logic   [      FCODE_W:0]          low_room;
   logic   [ VF_ENTRIES-1:0]          usable_now;
   logic   [   VF_IDX_W-1:0]          top_entry_now;
 
@@ -149,7 +151,10 @@ module lyr_climb_budget
       end
     end
 
-    held_now = '0;
+    // The pair's floor leaves room for the perturbation above F_LO, so that a
+    // one-code entry 0 cannot hold every cluster without a gap
+    low_room = {1'b0, (vf[0].fcode == '0) ? FCODE_W'(1) : vf[0].fcode} + (FCODE_W + 1)'(delta_code);
+    held_now = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (clk_fault[c] && (fcode_held[c] > held_now)) begin
         held_now = fcode_held[c];
@@ -344,6 +349,17 @@ module lyr_climb_budget
 
   logic [7:0] need_rise_v;
 
+  // A crossing down only pays when the budget cut a step-up last time and a
+  // cluster outside the top entry is stepping up now, to spend the saving
+  logic [NUM_CLUSTERS-1:0] spender;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      spender[c] = kept[c] && !move[c][CLIMB_MOVE_W-1] && (move[c] != '0) &&
+                   (target0_q[c] <= edge_code);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_up_q   <= 1'b0;
@@ -355,7 +371,7 @@ module lyr_climb_budget
       need_rise_v <= vf[need_q].vcode - entry_vcode;
       cand_up_q <= pair_valid && up_now;
       cand_down_q <= pair_valid && !effic && (need_q == entry_q) && !entry_zero &&
-                     (held_top_q <= entry_below);
+                     (held_top_q <= entry_below) && budget_cut && (spender != '0);
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         member_q[c] <= target0_q[c] > edge_code;
         over_q[c]   <= (target0_q[c] > edge_code) ? target0_q[c] - edge_code : '0;

@@ -55,6 +55,7 @@ module lyr_climb_grad
     input fcode_t    [NUM_CLUSTERS-1:0] base,
     input logic                         park_write,
     input logic      [NUM_CLUSTERS-1:0] parked,
+    input logic      [             3:0] chosen,
 
     // Multiplier operands
     output logic             mul_en,
@@ -647,6 +648,7 @@ module lyr_climb_grad
       .top         (cap_q[cl]),
       .park_write  (park_write),
       .parked      (parked),
+      .chosen      (chosen),
       .step_new    (step_new),
       .grad_t_filt (gt_q),
       .grad_p_filt (gp_q),

@@ -49,6 +49,7 @@ module lyr_climb_step
     // Parked clusters restart their step at the end of the computation
     input logic                    park_write,
     input logic [NUM_CLUSTERS-1:0] parked,
+    input logic [             3:0] chosen,
 
     // State
     output step_t                                 step_new,
@@ -265,10 +266,14 @@ module lyr_climb_step
         gain_q      <= '0;
         elastic_q   <= '0;
       end else if (park_write) begin
+        // A step-up cut by the budget keeps the step it took, so that the
+        // size does not wind up while the cap holds the cluster
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           if (parked[c]) begin
             step_q[c] <= step_min;
             dir_q[c]  <= DIR_NONE;
+          end else if (!move_c_q[c][MOVE_W-1] && (move_c_q[c] != '0) && (chosen != '0)) begin
+            step_q[c] <= ((step_q[c] >> chosen) < step_min) ? step_min : step_q[c] >> chosen;
           end
         end
       end else begin
