@@ -2120,8 +2120,9 @@ pair tick and used for that whole computation and the pair that follows:
 - the pull-down ceiling ``C_c = min(limiter ceiling, thermal ceiling[c], oc,
   FMAX_c)``, where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is
   high and 255 otherwise, and the cluster's top ``hi_c = min(F_HI_c, C_c)``,
-- ``H_f``, the highest ``dvfs.fcode_held[c]`` over the clusters with
-  ``dvfs.clk_fault[c]`` high, or 0 when no cluster has a clock fault,
+- the pair floor ``H_f``, the highest of ``min(255, F_LO + δ)`` and
+  ``dvfs.fcode_held[c]`` over the clusters with ``dvfs.clk_fault[c]`` high,
+  with δ = DELTA (0 acts as 1),
 - ``L_g``, the lowest of ``LIMIT_i − GUARD_i`` over the three windows, taken
   as 0 when negative and as 65535 when above it,
 - ``P_t = min(limit.total_pwr, 65535)``, the latest µs total power,
@@ -2141,7 +2142,10 @@ entry *e* in both halves, and no request passes ``F(e)``, so the rail stays at
 one code throughout the pair unless a ceiling or a fault moves it. That code
 is ``V(e)``, or the code of a higher entry when a divider hop runs a cluster
 one code above its request (section 10.3). *e* is shown in
-CLIMB_PAIRS.ENTRY.
+CLIMB_PAIRS.ENTRY. The floor ``F_LO + δ`` gives the pair room for its
+perturbation when every cluster sits at F_LO, which in a one-code entry 0
+would otherwise clamp both halves to the same code. For the same reason every
+entry above entry 0 should span at least δ + 1 codes.
 
 14.3 Pairs and requests
 -----------------------
@@ -2432,8 +2436,11 @@ at the end of the computation.
 14.6.3 Crossing down
 ~~~~~~~~~~~~~~~~~~~~
 
-In cap-and-climb mode, when ``e* = e`` > 0, ``H_f ≤ F(e − 1)`` and the
-estimates are present, the clusters of the top entry *Y*, those with ``t_c(0)
+In cap-and-climb mode a crossing down is tested when ``e* = e`` > 0, ``H_f ≤
+F(e − 1)``, the estimates are present, ``budget_cut`` is set from the last
+computation, and at least one kept cluster with a step up (``m_c`` > 0) stays
+at or below ``F(e − 1)``. The saving then has a use: it can pay for a step
+that the budget cuts. The clusters of the top entry *Y*, those with ``t_c(0)
 > F(e − 1)``, are moved down together when every one of them was kept in this
 pair, so that its gain per code is fresh, and λ prices the saving above their
 lost throughput:
@@ -2481,8 +2488,12 @@ up is halved until the sum fits, down to none.
 When ``b_c + m_c > hi_c`` and ``b_c + m_c > F_LO``, a ceiling or F_HI and not
 the step set the base. The cluster's *k* then takes k_min and *h* takes none,
 after the update of section 14.5.4. This keeps a cluster that was pulled down
-from jumping back by its old step size at the next pair. A budget cut leaves
-*k* and *h* as the step rule set them.
+from jumping back by its old step size at the next pair.
+
+At the end of the computation (cycle *Z*), a cluster with a step up (``m_c``
+> 0) that is not parked takes ``k ← max(k_min, k >> J)`` when *J* > 0 (0 for
+*J* = 8), the step that the budget let it take, so that *k* does not wind up
+while the cap holds the cluster. Its *h* is unchanged.
 
 14.7.4 Budget flag and δ
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2531,7 +2542,7 @@ terms of *c*
 Estimate request                                     *E* + 391
 Estimates taken                                      *W*, *E* + 392 to *E* + 2439
 Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
-PAIR_DISCARD, parked step reset, interrupt
+PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
 Idle request follows the grant                       at *t*, the cycle of the
