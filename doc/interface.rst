@@ -2401,13 +2401,13 @@ needs, taken before any ``X_c`` is set.
 ~~~~~~~~~~~~~~~~~~~~~
 
 At every computation the climber asks the proxy for two rail estimates. In
-cycle *E* + 391 ``proxy.est_req`` is high for one cycle, with ``est_vcode[0]
+cycle *E* + 392 ``proxy.est_req`` is high for one cycle, with ``est_vcode[0]
 = V(e)`` and ``est_vcode[1] = V(e*)`` when ``e* > e``, and ``V(e − 1)``
 otherwise (``V(0)`` when *e* = 0). Both codes hold their values until the next
 request. The climber then waits for ``proxy.est_valid``. The first cycle *W*
-from *E* + 392 to *E* + 2439 with ``est_valid`` high gives ``R_0 =
+from *E* + 393 to *E* + 2440 with ``est_valid`` high gives ``R_0 =
 est_rail[0]`` and ``R_1 = est_rail[1]``, and the estimates are *present*. When
-no answer arrives, *W* is *E* + 2439 and the estimates are absent. An
+no answer arrives, *W* is *E* + 2440 and the estimates are absent. An
 ``est_valid`` in any other cycle is ignored.
 
 The predicted rail change, in budget units, is
@@ -2539,8 +2539,8 @@ Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 +
 Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 163 + 32c
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
-Estimate request                                     *E* + 391
-Estimates taken                                      *W*, *E* + 392 to *E* + 2439
+Estimate request                                     *E* + 392
+Estimates taken                                      *W*, *E* + 393 to *E* + 2440
 Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
@@ -2551,8 +2551,10 @@ Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
 A read between *E* + 1 and *Z* can see some clusters' gradients updated and
-others not. The computation ends at the latest in *E* + 2599, and the epoch
-must be longer than that. A pair tick that meets a computation still in
+others not. The computation ends at the latest in *E* + 2600, and the epoch
+must be longer than that. With the proxy answering in the round after the
+request (section 13.7), *W* is *E* + 772 at 400 cycles per µs and the
+computation ends in *E* + 932. A pair tick that meets a computation still in
 progress starts no new one.
 
 14.9 Registers

@@ -94,13 +94,11 @@ module lyr_climb_budget
   // verilog_format: off
   localparam int unsigned POST_W     = SLOT_W;
   localparam int unsigned WAIT_W     = 11;
-  localparam int unsigned PREP_W     = 2;
+  localparam int unsigned PREP_W     = 3;
   localparam int unsigned LEVELS     = 8;
   localparam int unsigned LEVEL_SPAN = 16;
   localparam int unsigned LEVEL_BASE = 22;
   localparam logic [POST_W-1:0] POST_LAST   = POST_W'(160);
-  localparam logic [POST_W-1:0] POST_LEVELS = POST_W'(LEVEL_BASE);
-  localparam logic [POST_W-1:0] POST_LEVEND = POST_W'(LEVEL_BASE + LEVELS * LEVEL_SPAN);
   localparam logic [WAIT_W-1:0] WAIT_LAST   = '1;
   localparam logic [15:0]       SAT16       = 16'hFFFF;
   // verilog_format: on
@@ -109,56 +107,74 @@ module lyr_climb_budget
   typedef logic signed [HEAD_W-1:0] head_t;
 
   // Register enables
-  logic                              en_limits;
-  logic                              en_prep;
-  logic                              en_wait;
-  logic                              en_post;
-  logic                              en_est;
-  logic                              en_target0;
-  logic                              en_top0;
-  logic                              en_cand;
-  logic                              en_members;
+  logic                               en_limits;
+  logic                               en_prep;
+  logic                               en_wait;
+  logic                               en_post;
+  logic                               en_est;
+  logic                               en_target0;
+  logic                               en_top0;
+  logic                               en_cand;
+  logic                               en_members;
 
   // ==========================================================================
   // Usable entries, sampled at the pair tick
   // ==========================================================================
-  logic   [ VF_ENTRIES-1:0]          usable_q;
-  logic   [   VF_IDX_W-1:0]          top_entry_q;
-  vcode_t                            guard_q;
+  logic   [  VF_ENTRIES-1:0]          usable_q;
+  logic   [    VF_IDX_W-1:0]          top_entry_q;
+  vcode_t                             guard_q;
 
   // ==========================================================================
   // Values of the pair tick
   // ==========================================================================
-  logic   [           15:0]          limit_guard_q;
-  logic   [           15:0]          power_now_q;
-  fcode_t                            held_top_q;
+  logic   [            15:0]          limit_guard_q;
+  logic   [            15:0]          power_now_q;
+  fcode_t                             held_top_q;
 
-  logic   [NUM_WINDOWS-1:0][PWR_W:0] limit_less_guard;
-  logic   [           15:0]          limit_guard;
-  fcode_t                            held_now;
-  logic   [      FCODE_W:0]          low_room;
-  logic   [ VF_ENTRIES-1:0]          usable_now;
-  logic   [   VF_IDX_W-1:0]          top_entry_now;
+  logic   [ NUM_WINDOWS-1:0][PWR_W:0] limit_less_guard;
+  logic   [ NUM_WINDOWS-1:0][   15:0] room_now;
+  logic   [ NUM_WINDOWS-1:0][   15:0] room_q;
+  logic   [            15:0]          limit_guard;
+  logic                               first_q;
+  logic                               en_first;
+  logic                               en_room;
+  fcode_t                             held_now;
+  logic   [       FCODE_W:0]          low_room;
+  fcode_t [NUM_CLUSTERS-1:0]          faulted_held;
+  fcode_t                             held_max;
+  logic   [  VF_ENTRIES-1:0]          usable_now;
+  logic   [    VF_IDX_W-1:0]          top_entry_now;
 
   always_comb begin
-    limit_guard = SAT16;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       limit_less_guard[w] = {1'b0, limit[w]} - (PWR_W + 1)'(limit_guard_band[w]);
       if (limit_less_guard[w][PWR_W]) begin
-        limit_guard = '0;
-      end else if ((limit_less_guard[w][PWR_W-1:0] < PWR_W'(limit_guard))) begin
-        limit_guard = limit_less_guard[w][15:0];
+        room_now[w] = '0;
+      end else if (limit_less_guard[w][PWR_W-1:0] > PWR_W'(SAT16)) begin
+        room_now[w] = SAT16;
+      end else begin
+        room_now[w] = limit_less_guard[w][15:0];
+      end
+    end
+
+    // The smallest room of the three windows, one cycle later
+    limit_guard = room_q[0];
+    for (int w = 1; w < NUM_WINDOWS; w++) begin
+      if (room_q[w] < limit_guard) begin
+        limit_guard = room_q[w];
       end
     end
 
     // The pair's floor leaves room for the perturbation above F_LO, so that a
     // one-code entry 0 cannot hold every cluster without a gap
     low_room = {1'b0, (vf[0].fcode == '0) ? FCODE_W'(1) : vf[0].fcode} + (FCODE_W + 1)'(delta_code);
-    held_now = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (clk_fault[c] && (fcode_held[c] > held_now)) begin
-        held_now = fcode_held[c];
-      end
+      faulted_held[c] = clk_fault[c] ? fcode_held[c] : '0;
+    end
+    held_max = max_of_eight(faulted_held);
+    held_now = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
+    if (held_max > held_now) begin
+      held_now = held_max;
     end
 
     top_entry_now = '0;
@@ -171,27 +187,45 @@ module lyr_climb_budget
   end
 
   assign en_limits = first;
+  assign en_first  = first || first_q;
+  assign en_room   = first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+    end else if (en_first) begin
+      first_q <= first;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_guard_q <= '0;
-      power_now_q   <= '0;
-      held_top_q    <= '0;
-      usable_q      <= '0;
-      top_entry_q   <= '0;
-      guard_q       <= '0;
-    end else if (en_limits) begin
+    end else if (en_room) begin
       limit_guard_q <= limit_guard;
-      power_now_q   <= (total_pwr > PWR_W'(SAT16)) ? SAT16 : total_pwr[15:0];
-      held_top_q    <= held_now;
-      usable_q      <= usable_now;
-      top_entry_q   <= top_entry_now;
-      guard_q       <= ll_guard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_q      <= '0;
+      power_now_q <= '0;
+      held_top_q  <= '0;
+      usable_q    <= '0;
+      top_entry_q <= '0;
+      guard_q     <= '0;
+    end else if (en_limits) begin
+      room_q      <= room_now;
+      power_now_q <= (total_pwr > PWR_W'(SAT16)) ? SAT16 : total_pwr[15:0];
+      held_top_q  <= held_now;
+      usable_q    <= usable_now;
+      top_entry_q <= top_entry_now;
+      guard_q     <= ll_guard;
     end
   end
 
   // ==========================================================================
-  // Schedule: four set-up cycles, the wait for the estimates, then 160 slots
+  // Schedule: five set-up cycles, the wait for the estimates, then 160 slots
   // ==========================================================================
   logic              prep_q;
   logic [PREP_W-1:0] prep_count_q;
@@ -205,7 +239,7 @@ module lyr_climb_budget
   assign taken   = wait_q && (est_valid || (wait_count_q == WAIT_LAST));
   assign last    = post_q && (post_count_q == POST_LAST);
   assign en_prep = go || prep_q || abort;
-  assign en_wait = (prep_q && (prep_count_q == 2'd3)) || wait_q || abort;
+  assign en_wait = (prep_q && (prep_count_q == 3'd4)) || wait_q || abort;
   assign en_post = taken || post_q || abort;
 
   always_ff @(posedge clk) begin
@@ -213,7 +247,7 @@ module lyr_climb_budget
       prep_q       <= 1'b0;
       prep_count_q <= '0;
     end else if (en_prep) begin
-      prep_q       <= !abort && (go || (prep_q && (prep_count_q != 2'd3)));
+      prep_q       <= !abort && (go || (prep_q && (prep_count_q != 3'd4)));
       prep_count_q <= go ? '0 : prep_count_q + PREP_W'(1);
     end
   end
@@ -286,7 +320,7 @@ module lyr_climb_budget
   assign en_top0    = at_prep(prep_q, prep_count_q, 1);
   assign en_cand    = at_prep(prep_q, prep_count_q, 2);
   assign en_members = at_prep(prep_q, prep_count_q, 3);
-  assign en_est     = en_cand || est_req_q;
+  assign en_est     = en_members || est_req_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,14 +332,10 @@ module lyr_climb_budget
     end
   end
 
-  always_comb begin
-    top0 = held_top_q;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (target0_q[c] > top0) begin
-        top0 = target0_q[c];
-      end
-    end
-  end
+  fcode_t target0_max;
+
+  assign target0_max = max_of_eight(target0_q);
+  assign top0        = (target0_max > held_top_q) ? target0_max : held_top_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -320,20 +350,28 @@ module lyr_climb_budget
   logic [VF_IDX_W-1:0] second_entry;
 
   assign need_now     = entry_of(top0_q, usable_q, top_entry_q, vf);
-  assign second_entry = (need_now > entry_q) ? need_now : entry_zero ? '0 : entry_q - VF_IDX_W'(1);
+  assign second_entry = (need_q > entry_q) ? need_q : entry_zero ? '0 : entry_q - VF_IDX_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      need_q      <= '0;
+      need_q <= '0;
+    end else if (en_cand) begin
+      need_q <= need_now;
+    end
+  end
+
+  // The request follows the entry search by a cycle, and the proxy takes the
+  // codes in the cycle of the pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       est_vcode_q <= '0;
       est_req_q   <= 1'b0;
     end else if (en_est) begin
-      if (en_cand) begin
-        need_q         <= need_now;
+      if (en_members) begin
         est_vcode_q[0] <= guarded(entry_vcode, guard_q);
         est_vcode_q[1] <= guarded(vf[second_entry].vcode, guard_q);
       end
-      est_req_q <= en_cand && !abort;
+      est_req_q <= en_members && !abort;
     end
   end
 
@@ -501,30 +539,40 @@ module lyr_climb_budget
   // ==========================================================================
   // Crossing gain: slots 8 to 15 select, 10 to 17 add
   // ==========================================================================
+  // The sign of each term travels with its product through the multiplier,
+  // and a term is added with a carry in, so one adder serves both signs
   gsum_t                     gain_sum_q;
+  logic  [              1:0] gain_sign_q;
+  logic  [              1:0] gain_head_q;
   logic                      en_gain_sum;
+  logic                      en_gain_sign;
   logic  [CLUSTER_IDX_W-1:0] gain_cluster;
-  logic                      gain_negative;
-  logic  [CLUSTER_IDX_W-1:0] gain_add_cluster;
   logic                      gain_sel;
   logic                      gain_add;
+  gsum_t                     gain_term;
 
-  assign gain_sel         = post_q && (post_count_q >= 8'd8) && (post_count_q <= 8'd15);
-  assign gain_add         = post_q && (post_count_q >= 8'd10) && (post_count_q <= 8'd17);
-  assign gain_cluster     = CLUSTER_IDX_W'(post_count_q - 8'd8);
-  assign gain_add_cluster = CLUSTER_IDX_W'(post_count_q - 8'd10);
-  assign gain_negative    = gain[gain_add_cluster][GRAD_W-1];
-  assign en_gain_sum      = gain_add;
+  assign gain_sel     = post_q && (post_count_q >= 8'd8) && (post_count_q <= 8'd15);
+  assign gain_add     = post_q && (post_count_q >= 8'd10) && (post_count_q <= 8'd17);
+  assign gain_cluster = CLUSTER_IDX_W'(post_count_q - 8'd8);
+  assign en_gain_sign = gain_sel || gain_add;
+  assign en_gain_sum  = gain_add;
+  assign gain_term    = gsum_t'(product) ^ {SUM_W{gain_sign_q[1]}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_sign_q <= '0;
+      gain_head_q <= '0;
+    end else if (en_gain_sign) begin
+      gain_sign_q <= {gain_sign_q[0], gain[gain_cluster][GRAD_W-1]};
+      gain_head_q <= {gain_head_q[0], (post_count_q == 8'd8)};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_sum_q <= '0;
     end else if (en_gain_sum) begin
-      if (post_count_q == 8'd10) begin
-        gain_sum_q <= gain_negative ? -gsum_t'(product) : gsum_t'(product);
-      end else begin
-        gain_sum_q <= gain_negative ? gain_sum_q - gsum_t'(product) : gain_sum_q + gsum_t'(product);
-      end
+      gain_sum_q <= (gain_head_q[1] ? '0 : gain_sum_q) + gain_term + gsum_t'(gain_sign_q[1]);
     end
   end
 
@@ -594,232 +642,100 @@ module lyr_climb_budget
   end
 
   // ==========================================================================
-  // Levels: eight slots of 16, one cluster a slot, then the rail test
+  // Levels of the step budget
   // ==========================================================================
-  logic                     level_on;
-  logic [              6:0] level_rel;
-  logic [              2:0] level;
-  logic [              3:0] level_slot;
-  logic [CLUSTER_IDX_W-1:0] level_cluster;
+  logic             level_mul_en;
+  logic [MUL_W-1:0] level_mul_x;
+  logic [MUL_W-1:0] level_mul_y;
+  logic [      3:0] chosen_q;
+  logic [SUM_W-1:0] chosen_sum_q;
+  logic             any_rise_q;
 
-  assign level_on      = post_q && (post_count_q >= POST_LEVELS) && (post_count_q < POST_LEVEND);
-  assign level_rel     = 7'(post_count_q - POST_LEVELS);
-  assign level         = level_rel[6:4];
-  assign level_slot    = level_rel[3:0];
-  assign level_cluster = level_slot[CLUSTER_IDX_W-1:0];
-
-  function automatic logic at_level(input logic on, input logic [3:0] position,
-                                    input logic [3:0] k);
-    return on && (position == k);
-  endfunction
-
-  // Slots 0 to 7: one cluster's target and the codes it moves up
-  fcode_t level_target_q;
-  fcode_t level_rise_q;
-  cost_t  level_cost_q;
-  logic   any_rise_q;
-  fcode_t level_target;
-  logic   en_level_target;
-  logic   en_any_rise;
-
-  assign level_target = target(
-      base_q[level_cluster],
-      move[level_cluster],
-      {
-        1'b0, level
-      },
-      top[level_cluster],
-      clamp_q[level_cluster],
-      f_lo
+  lyr_climb_level #(
+      .MUL_W (MUL_W),
+      .PROD_W(PROD_W),
+      .SLOT_W(SLOT_W),
+      .SUM_W (SUM_W),
+      .HEAD_W(HEAD_W),
+      .BASE  (LEVEL_BASE),
+      .SPAN  (LEVEL_SPAN),
+      .LEVELS(LEVELS)
+  ) u_level (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .post_on    (post_q),
+      .slot       (post_count_q),
+      .base       (base_q),
+      .move       (move),
+      .top        (top),
+      .clamp      (clamp_q),
+      .f_lo       (f_lo),
+      .cost       (cost),
+      .held_top   (held_top_q),
+      .usable     (usable_q),
+      .top_entry  (top_entry_q),
+      .vf         (vf),
+      .entry_top  (entry_top),
+      .entry_vcode(entry_vcode),
+      .headroom   (headroom_q),
+      .take_up    (take_up_q),
+      .rail_cost  (rail_cost_q),
+      .need_rise_v(need_rise_v),
+      .product    (product),
+      .mul_en     (level_mul_en),
+      .mul_x      (level_mul_x),
+      .mul_y      (level_mul_y),
+      .chosen     (chosen_q),
+      .chosen_sum (chosen_sum_q),
+      .any_rise   (any_rise_q)
   );
-  assign en_level_target = level_on && !level_slot[3];
-  assign en_any_rise = en_level_target && (level == '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_target_q <= '0;
-      level_rise_q   <= '0;
-      level_cost_q   <= '0;
-    end else if (en_level_target) begin
-      level_target_q <= level_target;
-      level_rise_q   <= (level_target > base_q[level_cluster]) ?
-                        level_target - base_q[level_cluster] : '0;
-      level_cost_q <= cost[level_cluster];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      any_rise_q <= 1'b0;
-    end else if (en_any_rise) begin
-      any_rise_q <= (level_slot != '0) && any_rise_q || (level_target > base_q[level_cluster]);
-    end
-  end
-
-  // Slots 1 to 8: running top of the level
-  fcode_t level_top_q;
-  logic   en_level_top;
-
-  assign en_level_top = level_on && (level_slot >= 4'd1) && (level_slot <= 4'd8);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_top_q <= '0;
-    end else if (en_level_top) begin
-      if (level_slot == 4'd1) begin
-        level_top_q <= (level_target_q > held_top_q) ? level_target_q : held_top_q;
-      end else if (level_target_q > level_top_q) begin
-        level_top_q <= level_target_q;
-      end
-    end
-  end
-
-  // Slots 3 to 10: level cost
-  logic [SUM_W-1:0] level_sum_q;
-  logic             en_level_sum;
-
-  assign en_level_sum = level_on && (level_slot >= 4'd3) && (level_slot <= 4'd10);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_sum_q <= '0;
-    end else if (en_level_sum) begin
-      level_sum_q <= ((level_slot == 4'd3) ? '0 : level_sum_q) + SUM_W'(product);
-    end
-  end
-
-  // Slot 9: the level's entry, as its rise in voltage code over the pair's
-  logic   [7:0] level_rise_v_q;
-  logic         level_cross_q;
-  logic         en_level_entry;
-  vcode_t       level_vcode;
-
-  assign level_vcode    = vf[entry_of(level_top_q, usable_q, top_entry_q, vf)].vcode;
-  assign en_level_entry = at_level(level_on, level_slot, 9);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_rise_v_q <= '0;
-      level_cross_q  <= 1'b0;
-    end else if (en_level_entry) begin
-      level_cross_q  <= level_top_q > entry_top;
-      level_rise_v_q <= (level_vcode > entry_vcode) ? level_vcode - entry_vcode : '0;
-    end
-  end
-
-  // Slots 11 and 12: headroom left after the level's cost
-  head_t        level_left_q;
-  logic  [15:0] level_rest_q;
-  logic         en_level_left;
-  logic         en_level_rest;
-
-  assign en_level_left = at_level(level_on, level_slot, 11);
-  assign en_level_rest = at_level(level_on, level_slot, 12);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_left_q <= '0;
-    end else if (en_level_left) begin
-      level_left_q <= headroom_q - head_t'({1'b0, level_sum_q});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_rest_q <= '0;
-    end else if (en_level_rest) begin
-      if (level_left_q[HEAD_W-1]) begin
-        level_rest_q <= '0;
-      end else begin
-        level_rest_q <= (level_left_q > head_t'(SAT16)) ? SAT16 : level_left_q[15:0];
-      end
-    end
-  end
-
-  // Slots 15 and 16: the scaled rail test and the level's verdict
-  logic [PROD_W-1:0] rest_product_q;
-  logic              found_q;
-  logic [       3:0] chosen_q;
-  logic [ SUM_W-1:0] chosen_sum_q;
-  logic              en_rest_product;
-  logic              en_found;
-  logic              fits;
-
-  assign en_rest_product = at_level(level_on, level_slot, 15);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rest_product_q <= '0;
-    end else if (en_rest_product) begin
-      rest_product_q <= product;
-    end
-  end
-
-  // The verdict of level j falls in slot 16, the first slot of level j + 1.
-  // Level 8, no step up, is the default.
-  logic       verdict;
-  logic [6:0] verdict_rel;
-  logic [2:0] verdict_level;
-
-  assign verdict_rel = 7'(post_count_q - POST_W'(LEVEL_BASE + LEVEL_SPAN));
-  assign verdict       = post_q && (post_count_q >= POST_W'(LEVEL_BASE + LEVEL_SPAN)) &&
-                         (post_count_q <= POST_LEVEND) && (verdict_rel[3:0] == '0);
-  assign verdict_level = verdict_rel[6:4];
-  assign fits          = !level_left_q[HEAD_W-1] &&
-                         (!(take_up_q && level_cross_q) || (rest_product_q >= product));
-  assign en_found = at_post(post_q, post_count_q, POST_LEVELS) || (verdict && !found_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      found_q      <= 1'b0;
-      chosen_q     <= '0;
-      chosen_sum_q <= '0;
-    end else if (en_found) begin
-      if (!verdict) begin
-        found_q      <= 1'b0;
-        chosen_q     <= 4'd8;
-        chosen_sum_q <= '0;
-      end else if (fits) begin
-        found_q      <= 1'b1;
-        chosen_q     <= {1'b0, verdict_level};
-        chosen_sum_q <= level_sum_q;
-      end
-    end
-  end
 
   // ==========================================================================
   // δ of the next pair: slots 1, 2, 17 and 19
   // ==========================================================================
-  logic [            15:0] spread_q;
-  logic [            19:0] spread_delta_q;
-  logic [CLIMB_COST_W+3:0] spread_up;
-  logic [CLIMB_COST_W+3:0] spread_down;
-  logic [CLIMB_COST_W+3:0] spread_max;
-  logic                    en_spread;
-  logic                    en_spread_delta;
+  logic [15:0]                   spread_q;
+  logic [19:0]                   spread_delta_q;
+  logic [ 1:0][CLIMB_COST_W+2:0] spread_sum_q;
+  logic [ 1:0][CLIMB_COST_W+2:0] spread_sum;
+  logic                          en_spread_sum;
+  logic                          en_spread;
+  logic                          en_spread_delta;
 
   assign delta_code      = (cfg_delta == '0) ? 4'd1 : cfg_delta;
-  assign en_spread       = at_post(post_q, post_count_q, 1);
+  assign en_spread_sum   = at_post(post_q, post_count_q, 1);
+  assign en_spread       = at_post(post_q, post_count_q, 2);
   assign en_spread_delta = at_post(post_q, post_count_q, 19);
 
+  // Sums of the costs of the clusters that go up in each half, as trees
+  logic [NUM_CLUSTERS-1:0][CLIMB_COST_W-1:0] cost_up;
+  logic [NUM_CLUSTERS-1:0][CLIMB_COST_W-1:0] cost_down;
+
   always_comb begin
-    spread_up   = '0;
-    spread_down = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (sign_next[c]) begin
-        spread_up = spread_up + (CLIMB_COST_W + 4)'(cost[c]);
-      end else begin
-        spread_down = spread_down + (CLIMB_COST_W + 4)'(cost[c]);
-      end
+      cost_up[c]   = sign_next[c] ? cost[c] : '0;
+      cost_down[c] = sign_next[c] ? '0 : cost[c];
     end
-    spread_max = (spread_up > spread_down) ? spread_up : spread_down;
+    spread_sum[0] = sum_of_eight(cost_up);
+    spread_sum[1] = sum_of_eight(cost_down);
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spread_sum_q <= '0;
+    end else if (en_spread_sum) begin
+      spread_sum_q <= spread_sum;
+    end
+  end
+
+  logic [CLIMB_COST_W+2:0] spread_max;
+
+  assign spread_max = (spread_sum_q[0] > spread_sum_q[1]) ? spread_sum_q[0] : spread_sum_q[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spread_q <= '0;
     end else if (en_spread) begin
-      spread_q <= (spread_max > (CLIMB_COST_W + 4)'(SAT16)) ? SAT16 : spread_max[15:0];
+      spread_q <= (spread_max > (CLIMB_COST_W + 3)'(SAT16)) ? SAT16 : spread_max[15:0];
     end
   end
 
@@ -879,18 +795,10 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = spread_q;
       mul_y  = MUL_W'(delta_code);
-    end else if (level_on && (level_slot >= 4'd1) && (level_slot <= 4'd8)) begin
+    end else if (level_mul_en) begin
       mul_en = 1'b1;
-      mul_x  = MUL_W'(level_cost_q);
-      mul_y  = MUL_W'(level_rise_q);
-    end else if (at_level(level_on, level_slot, 13)) begin
-      mul_en = 1'b1;
-      mul_x  = level_rest_q;
-      mul_y  = MUL_W'(need_rise_v);
-    end else if (at_level(level_on, level_slot, 14)) begin
-      mul_en = 1'b1;
-      mul_x  = rail_cost_q;
-      mul_y  = MUL_W'(level_rise_v_q);
+      mul_x  = level_mul_x;
+      mul_y  = level_mul_y;
     end
   end
 

@@ -9,7 +9,7 @@ module lyr_climb_pair
     parameter int unsigned SLOT_W = 8,
     parameter int unsigned SUM_W = 28,
     parameter int unsigned HEAD_W = 34,
-    parameter int unsigned SLOT_NEW = 151
+    parameter int unsigned SLOT_NEW = 152
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,11 +55,12 @@ module lyr_climb_pair
   typedef logic signed [HEAD_W-1:0] head_t;
 
   // verilog_format: off
-  localparam logic [SLOT_W-1:0] SLOT_BASE  = SLOT_W'(SLOT_NEW);
-  localparam logic [SLOT_W-1:0] SLOT_TOP   = SLOT_W'(SLOT_NEW + 1);
-  localparam logic [SLOT_W-1:0] SLOT_ENTRY = SLOT_W'(SLOT_NEW + 2);
-  localparam logic [SLOT_W-1:0] SLOT_EDGES = SLOT_W'(SLOT_NEW + 3);
-  localparam logic [SLOT_W-1:0] SLOT_CODES = SLOT_W'(SLOT_NEW + 4);
+  localparam logic [SLOT_W-1:0] SLOT_STEP  = SLOT_W'(SLOT_NEW);
+  localparam logic [SLOT_W-1:0] SLOT_BASE  = SLOT_W'(SLOT_NEW + 1);
+  localparam logic [SLOT_W-1:0] SLOT_TOP   = SLOT_W'(SLOT_NEW + 2);
+  localparam logic [SLOT_W-1:0] SLOT_ENTRY = SLOT_W'(SLOT_NEW + 3);
+  localparam logic [SLOT_W-1:0] SLOT_EDGES = SLOT_W'(SLOT_NEW + 4);
+  localparam logic [SLOT_W-1:0] SLOT_CODES = SLOT_W'(SLOT_NEW + 5);
   // verilog_format: on
 
   function automatic logic at_slot(input logic on, input logic [SLOT_W-1:0] count,
@@ -68,9 +69,10 @@ module lyr_climb_pair
   endfunction
 
   // ==========================================================================
-  // New bases and the next pair: slots 151 to 155
+  // New bases and the next pair: slots 152 to 157
   // ==========================================================================
   fcode_t [NUM_CLUSTERS-1:0] base_q;
+  calc_t  [NUM_CLUSTERS-1:0] step_next_q;
   fcode_t [NUM_CLUSTERS-1:0] base_next_q;
   head_t                     left_after_q;
   logic                      cut_q;
@@ -82,6 +84,7 @@ module lyr_climb_pair
   logic   [             3:0] delta_next_q;
   fcode_t [NUM_CLUSTERS-1:0] up_next_q;
   fcode_t [NUM_CLUSTERS-1:0] down_next_q;
+  logic                      en_step_next;
   logic                      en_base_next;
   logic                      en_top_next;
   logic                      en_entry_next;
@@ -89,6 +92,7 @@ module lyr_climb_pair
   logic                      en_codes_next;
   fcode_t                    top_next;
 
+  assign en_step_next  = at_slot(post_on, slot, SLOT_STEP);
   assign en_base_next  = at_slot(post_on, slot, SLOT_BASE);
   assign en_top_next   = at_slot(post_on, slot, SLOT_TOP);
   assign en_entry_next = at_slot(post_on, slot, SLOT_ENTRY);
@@ -97,26 +101,32 @@ module lyr_climb_pair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      base_next_q  <= '0;
+      step_next_q  <= '0;
       left_after_q <= '0;
       cut_q        <= 1'b0;
-    end else if (en_base_next) begin
+    end else if (en_step_next) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        base_next_q[c] <= target(base_q[c], move[c], chosen, top[c], clamp[c], f_lo);
+        step_next_q[c] <= level_step(move[c], chosen);
       end
       left_after_q <= headroom - head_t'({1'b0, chosen_sum});
       cut_q        <= (chosen != '0) && any_rise;
     end
   end
 
-  always_comb begin
-    top_next = held_top;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (base_next_q[c] > top_next) begin
-        top_next = base_next_q[c];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base_next_q <= '0;
+    end else if (en_base_next) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        base_next_q[c] <= bound(base_q[c], step_next_q[c], top[c], clamp[c], f_lo);
       end
     end
   end
+
+  fcode_t base_next_max;
+
+  assign base_next_max = max_of_eight(base_next_q);
+  assign top_next      = (base_next_max > held_top) ? base_next_max : held_top;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

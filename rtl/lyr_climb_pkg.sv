@@ -34,20 +34,21 @@ package lyr_climb_pkg;
     return code + guard;
   endfunction
 
-  // Target of a cluster at a level: the step shifted right by the level
-  // (none at level 8), within the cluster's top, the crossing clamp and F_LO
-  function automatic fcode_t target(input fcode_t b, input move_t m, input logic [3:0] level,
-                                    input fcode_t limit_top, input fcode_t clamp,
-                                    input fcode_t low);
-    calc_t step;
-    calc_t sum;
+  // Step of a cluster at a level: a step down whole, a step up shifted right
+  // by the level, none at level 8
+  function automatic calc_t level_step(input move_t m, input logic [3:0] level);
     if (m[CLIMB_MOVE_W-1]) begin
-      step = calc_t'($signed(m));
+      return calc_t'($signed(m));
     end else if (level[3]) begin
-      step = '0;
-    end else begin
-      step = calc_t'({2'b00, m >> level[2:0]});
+      return '0;
     end
+    return calc_t'({2'b00, m >> level[2:0]});
+  endfunction
+
+  // Base plus a step, within the cluster's top, the crossing clamp and F_LO
+  function automatic fcode_t bound(input fcode_t b, input calc_t step, input fcode_t limit_top,
+                                   input fcode_t clamp, input fcode_t low);
+    calc_t sum;
     sum = calc_t'({1'b0, b}) + step;
     if (sum > calc_t'({1'b0, limit_top})) begin
       sum = calc_t'({1'b0, limit_top});
@@ -59,6 +60,12 @@ package lyr_climb_pkg;
       sum = calc_t'({1'b0, low});
     end
     return sum[FCODE_W-1:0];
+  endfunction
+
+  function automatic fcode_t target(input fcode_t b, input move_t m, input logic [3:0] level,
+                                    input fcode_t limit_top, input fcode_t clamp,
+                                    input fcode_t low);
+    return bound(b, level_step(m, level), limit_top, clamp, low);
   endfunction
 
   function automatic fcode_t pair_code(input fcode_t b, input logic up, input logic [3:0] delta,
@@ -78,6 +85,33 @@ package lyr_climb_pkg;
       sum = calc_t'({1'b0, floor});
     end
     return sum[FCODE_W-1:0];
+  endfunction
+
+  // Highest of eight codes, as a balanced tree of compares
+  function automatic fcode_t max_of_eight(input fcode_t [NUM_CLUSTERS-1:0] code);
+    fcode_t [3:0] first;
+    fcode_t [1:0] second;
+    for (int i = 0; i < 4; i++) begin
+      first[i] = (code[2*i+1] > code[2*i]) ? code[2*i+1] : code[2*i];
+    end
+    for (int i = 0; i < 2; i++) begin
+      second[i] = (first[2*i+1] > first[2*i]) ? first[2*i+1] : first[2*i];
+    end
+    return (second[1] > second[0]) ? second[1] : second[0];
+  endfunction
+
+  // Sum of eight costs, as a balanced tree of adds
+  function automatic logic [CLIMB_COST_W+2:0] sum_of_eight(
+      input logic [NUM_CLUSTERS-1:0][CLIMB_COST_W-1:0] value);
+    logic [3:0][  CLIMB_COST_W:0] first;
+    logic [1:0][CLIMB_COST_W+1:0] second;
+    for (int i = 0; i < 4; i++) begin
+      first[i] = {1'b0, value[2*i+1]} + {1'b0, value[2*i]};
+    end
+    for (int i = 0; i < 2; i++) begin
+      second[i] = {1'b0, first[2*i+1]} + {1'b0, first[2*i]};
+    end
+    return {1'b0, second[1]} + {1'b0, second[0]};
   endfunction
 
 endpackage

@@ -41,6 +41,7 @@ rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
 rtl/lyr_climb_grad.sv
+rtl/lyr_climb_level.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
 rtl/lyr_climb.sv

@@ -9,8 +9,8 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 3,
-    parameter int unsigned BUDGET_GROUPS = 31,
-    parameter int unsigned PAIR_GROUPS   = 6
+    parameter int unsigned BUDGET_GROUPS = 38,
+    parameter int unsigned PAIR_GROUPS   = 7
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -91,18 +91,24 @@ module lyr_climb_sva
       FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W, 1096
   };
 
-  // limits, set-up, wait, slots, full-step targets, their top, request,
-  // members, estimates, rail difference, mean, rail cost, allowed, latest,
-  // weight, headroom, gain, compare, decide, clamp, level target, rise flag,
-  // level top, level sum, level entry, level left, level rest, rest product,
-  // chosen level, spread, spread times δ
+  // room of the windows and other values of the pair tick, second-cycle
+  // flag, smallest room, set-up, wait, slots, full-step targets, their top,
+  // entry needed, request, members, estimates, rail difference, mean, rail
+  // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
+  // level target, rise flag, level top, level sum, level entry, level left,
+  // level rest, rest product, chosen level, spread sums, spread, spread times
+  // δ, level decode, gain signs, level select
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
-      85, 3, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, 22, 82, 37, 49, 32, 16, 32, 32, 64, 67,
-      28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 16, 20
+      117, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
+      16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
+      8, 4, 51
   };
 
-  // new bases, new top, new entry, entry edges, pair codes, pair start
-  localparam int unsigned PAIR_W[PAIR_GROUPS] = '{99, 9, 5, 20, 2 * NUM_CLUSTERS * FCODE_W, 79};
+  // steps at the chosen level, new bases, new top, new entry, entry edges,
+  // pair codes, pair start
+  localparam int unsigned PAIR_W[PAIR_GROUPS] = '{
+      123, NUM_CLUSTERS * FCODE_W, 9, 5, 20, 2 * NUM_CLUSTERS * FCODE_W, 79
+  };
 
   localparam int unsigned PHASE_GROUPS = 11;
   localparam int unsigned SLOT_GROUPS  = 23;
@@ -211,7 +217,7 @@ module lyr_climb_sva
     (!run_now && !run_q && !busy) |->
       !(meas_en[0] || meas_en[2] || meas_en[11] || (meas_en[5:4] != '0) ||
         (meas_en[13:12] != '0) || en_mul || en_state || grad_en[0] || en_codes || en_lfsr ||
-        (budget_en[30:4] != '0) || (pair_en[4:0] != '0)))
+        (budget_en[34:6] != '0) || (pair_en[5:0] != '0)))
   else $error("climber datapath enable high while idle");
 
   a_idle_request_follows :
@@ -442,17 +448,21 @@ bind lyr_climb lyr_climb_sva u_sva (
     }),
     .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
     .budget_en({
+      u_budget.u_level.en_level_select,
+      u_budget.en_gain_sign,
+      u_budget.u_level.en_decode,
       u_budget.en_spread_delta,
       u_budget.en_spread,
-      u_budget.en_found,
-      u_budget.en_rest_product,
-      u_budget.en_level_rest,
-      u_budget.en_level_left,
-      u_budget.en_level_entry,
-      u_budget.en_level_sum,
-      u_budget.en_level_top,
-      u_budget.en_any_rise,
-      u_budget.en_level_target,
+      u_budget.en_spread_sum,
+      u_budget.u_level.en_found,
+      u_budget.u_level.en_rest_product,
+      u_budget.u_level.en_level_rest,
+      u_budget.u_level.en_level_left,
+      u_budget.u_level.en_level_entry,
+      u_budget.u_level.en_level_sum,
+      u_budget.u_level.en_level_top,
+      u_budget.u_level.en_any_rise,
+      u_budget.u_level.en_level_target,
       u_budget.en_clamp,
       u_budget.en_decide,
       u_budget.en_compare,
@@ -467,11 +477,14 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.en_rail,
       u_budget.en_members,
       u_budget.en_est,
+      u_budget.en_cand,
       u_budget.en_top0,
       u_budget.en_target0,
       u_budget.en_post,
       u_budget.en_wait,
       u_budget.en_prep,
+      u_budget.en_room,
+      u_budget.en_first,
       u_budget.en_limits
     }),
     .pair_en({
@@ -480,7 +493,8 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_pair.en_edges_next,
       u_pair.en_entry_next,
       u_pair.en_top_next,
-      u_pair.en_base_next
+      u_pair.en_base_next,
+      u_pair.en_step_next
     }),
     .phase_state(u_seq.phase_state),
     .grad_state(u_grad.grad_state)
