@@ -117,6 +117,9 @@ module lyr_climb_step
   dir_t dir_raw;
   dir_t dir_filt;
   logic use_cap;
+  logic forced_up;
+  logic forced_up_q;
+  logic cap_down_q;
 
   assign use_cap = !effic || cap_rule;
 
@@ -129,7 +132,9 @@ module lyr_climb_step
       dir_filt = decide(y_filt, eff_band, eff_band_neg);
     end
 
-    // Elasticity overrides the rule in both modes
+    // Elasticity overrides the rule in both modes. A forced step up that the
+    // rule did not give counts as a flip, so the cluster settles at its knee.
+    forced_up = effic && !elastic_low && ((dir_raw != DIR_UP) || (dir_filt != DIR_UP));
     if (effic && !elastic_low) begin
       dir_raw  = DIR_UP;
       dir_filt = DIR_UP;
@@ -143,13 +148,19 @@ module lyr_climb_step
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dir_q_new <= DIR_NONE;
+      dir_q_new   <= DIR_NONE;
+      forced_up_q <= 1'b0;
+      cap_down_q  <= 1'b0;
     end else if (at(grad_state, 22)) begin
-      dir_q_new <= dir_elastic;
+      dir_q_new   <= dir_elastic;
+      forced_up_q <= forced_up;
+      cap_down_q  <= !effic && !elastic_low && (dir_elastic == DIR_DOWN);
     end
   end
 
-  // Slot 23: step size doubles on a repeat, halves on a flip
+  // Slot 23: step size doubles on a repeat, halves on a flip. A cap-rule step
+  // down of an elastic cluster takes the smallest step, because λ lags the
+  // window and a doubling descent overshoots the trough.
   step_t                  step_old;
   dir_t                   dir_old;
   logic  [CLIMB_STEP_W:0] step_cand;
@@ -160,7 +171,9 @@ module lyr_climb_step
   assign moves    = kept && (dir_q_new != DIR_NONE);
 
   always_comb begin
-    if ((dir_old != DIR_NONE) && (dir_q_new != dir_old)) begin
+    if (cap_down_q) begin
+      step_cand = {1'b0, step_min};
+    end else if (forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old))) begin
       step_cand = {1'b0, step_old >> 1};
     end else if (dir_old == dir_q_new) begin
       step_cand = {step_old, 1'b0};
