@@ -2355,15 +2355,22 @@ Each cluster keeps a step size *k* (CLIMB_STEP) and a last direction *h*
 max(k_min, STEP_MAX)``, a kept cluster with ``d ≠ 0`` updates:
 
 ======================================================  ====================
-Condition                                               New *k* before clamp
+Condition, first that holds                             New *k* before clamp
 ======================================================  ====================
+Cap-and-climb mode, elastic cluster, ``d`` = −1         k_min
+Energy-efficiency mode, elastic cluster, and the rule   ``k >> 1``
+had not given +1 in both evaluations (a forced step up)
 *h* is not none and ``d ≠ h`` (a flip)                  ``k >> 1``
 *h* = ``d``                                             ``2·k``
 *h* is none                                             *k*
 ======================================================  ====================
 
-The new *k* is clamped to [k_min, k_max], *h* takes ``d``, and the cluster's
-move is ``m = d·k·δ`` codes with δ = DELTA (0 acts as 1). A kept cluster with
+The forced step up counts as a flip, so a memory-bound cluster that the
+verdict sends back above its knee settles there instead of doubling its step.
+A cap-rule step down of an elastic cluster does not double, because λ lags
+the window by a pair or more and a doubling descent would overshoot. The new
+*k* is clamped to [k_min, k_max], *h* takes ``d``, and the cluster's move is
+``m = d·k·δ`` codes with δ = DELTA (0 acts as 1). A kept cluster with
 ``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
 *h*.
 
