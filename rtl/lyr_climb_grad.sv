@@ -624,6 +624,7 @@ module lyr_climb_grad
       .cl          (cl),
       .product     (product[FCODE_W-1:0]),
       .kept        (kept),
+      .flagged     (measured[cl] && flagged[cl]),
       .effic       (effic),
       .step_min    (step_min),
       .step_max    (step_max),

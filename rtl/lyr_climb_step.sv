@@ -21,6 +21,7 @@ module lyr_climb_step
 
     // Pair outcome and settings
     input logic       kept,
+    input logic       flagged,
     input logic       effic,
     input logic [3:0] step_min,
     input logic [3:0] step_max,
@@ -200,12 +201,25 @@ module lyr_climb_step
     end
   end
 
-  // Slot 26: move in codes
+  // Slot 26: move in codes. Slot 27: in energy-efficiency mode a step down
+  // stops at the cluster's knee floor, the base that its last forced step up
+  // reached, so that the cluster parks above its knee instead of cycling.
+  fcode_t [NUM_CLUSTERS-1:0] floor_q;
+  fcode_t                    floor_room;
+  logic                      en_move;
+
+  assign floor_room = (base_now > floor_q[cl]) ? base_now - floor_q[cl] : '0;
+  assign en_move    = at(grad_state, 26) || at(grad_state, 27);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       move_q <= '0;
-    end else if (at(grad_state, 26)) begin
-      move_q <= product;
+    end else if (en_move) begin
+      if (at(grad_state, 26)) begin
+        move_q <= product;
+      end else if (effic && (move_dir_q == DIR_DOWN) && (move_q > floor_room)) begin
+        move_q <= floor_room;
+      end
     end
   end
 
@@ -249,6 +263,25 @@ module lyr_climb_step
       DIR_DOWN: move_signed = -{1'b0, move_q};
       default:  move_signed = '0;
     endcase
+  end
+
+  // Knee floor: set by a forced step up, cleared by a phase change
+  logic [FCODE_W:0] floor_new;
+
+  assign floor_new = {1'b0, base_now} + {1'b0, move_q};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_q <= '0;
+    end else if (en_state) begin
+      if (start) begin
+        floor_q <= '0;
+      end else if (write_now && flagged) begin
+        floor_q[cl] <= '0;
+      end else if (write_now && kept && forced_up_q) begin
+        floor_q[cl] <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+      end
+    end
   end
 
   assign write_now = at(grad_state, SLOT_WRITE);

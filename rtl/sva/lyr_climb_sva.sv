@@ -88,7 +88,7 @@ module lyr_climb_sva
 
   // limits, λ, cluster state
   localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
-      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W, 1096
+      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W, 1096 + NUM_CLUSTERS * FCODE_W
   };
 
   // room of the windows and other values of the pair tick, second-cycle
@@ -159,6 +159,8 @@ module lyr_climb_sva
     for (int g = 0; g < SLOT_GROUPS; g++) begin
       slot_en[g] = grad_state[5] && (int'(grad_state[4:0]) == GRAD_SLOT[g]);
     end
+    // The move is written in two slots, the second for the knee floor
+    slot_en[21] = grad_state[5] && ((grad_state[4:0] == 5'd26) || (grad_state[4:0] == 5'd27));
   end
 
   // --------------------------------------------------------------------------
