@@ -2374,6 +2374,17 @@ the window by a pair or more and a doubling descent would overshoot. The new
 ``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
 *h*.
 
+Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start). In
+energy-efficiency mode a kept cluster whose step is forced up (first rows of
+the table above) sets ``K_c ← min(255, b + k·δ)`` with its new *k*, the base
+that the step aims at. A step down in energy-efficiency mode stops at the
+floor: its move is ``m = −min(k·δ, max(0, b − K_c))``. A cluster flagged by
+the phase test clears its floor, because its knee may have moved. The floor
+holds a memory-bound cluster at the base where its pair last straddled the
+knee, one step above it, so that the cluster parks there with its − half at
+or above the knee. The step size after a pull-down (section 14.7.3) is
+judged on the move before this limit.
+
 Every kept cluster also updates two per-code terms, kept from pair to pair
 for the budget and the crossings:
 
