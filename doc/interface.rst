@@ -2375,7 +2375,7 @@ the window by a pair or more and a doubling descent would overshoot. The new
 *h*.
 
 Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start). In
-energy-efficiency mode a kept cluster whose step is forced up (first rows of
+energy-efficiency mode a kept cluster whose step is forced up (second row of
 the table above) sets ``K_c ← min(255, b + k·δ)`` with its new *k*, the base
 that the step aims at. A step down in energy-efficiency mode stops at the
 floor: its move is ``m = −min(k·δ, max(0, b − K_c))``. A cluster flagged by
