@@ -625,13 +625,13 @@ CLIMB_CFG0          3:0      DELTA                     4         Perturbation si
 CLIMB_CFG0          7:4      STEP_MIN                  1         Smallest step
 CLIMB_CFG0          11:8     STEP_MAX                  8         Largest step
 CLIMB_CFG0          14:12    FILT_K                    2         Gradient filter shift
-CLIMB_CFG0          31:24    KAPPA                     4         Elasticity bound, 1/64 units
+CLIMB_CFG0          31:24    KAPPA                     8         Elasticity bound, 1/64 units
 CLIMB_CFG1          15:0     SEED                      ACE1      LFSR seed
-CLIMB_CFG1          25:16    SETTLE_US                 5         Settle interval, µs
-CLIMB_CFG2          5:0      T_SHIFT                   0         Throughput scale shift
+CLIMB_CFG1          25:16    SETTLE_US                 7         Settle point, µs
+CLIMB_CFG2          5:0      T_SHIFT                   5         Throughput scale shift
 CLIMB_CFG2          13:8     P_SHIFT                   0         Power scale shift
 CLIMB_CFG2          23:16    PHASE_THR                 10        Phase band widening, 1/256 units
-CLIMB_DEAD          15:0     DEAD_BAND                 0         Step dead band
+CLIMB_DEAD          15:0     DEAD_BAND                 40        Step dead band
 THERM_THRESH        9:0      THRESH                    3FF       Zone threshold, one per zone
 THERM_CFG           9:0      THERM_HYST                10        Threshold hysteresis
 THERM_CFG           15:12    STEP_CODES                4         Codes per ceiling step, 0 acts as 1
@@ -654,7 +654,7 @@ PROXY_LEAK          25:16    LEAK_T_BASE               0         Temperature of 
 PROXY_LEAK          31:28    LEAK_T_SHIFT              7         Log2 of the temperature spacing
 PROXY_DYN           4:0      DYN_SHIFT                 10        Right shift of the activity sum
 PROXY_DYN           31:16    CAL_DEAD                  0         Calibration dead band
-CLIMB_CFG3          3:0      LAMBDA_SHIFT              8         Binary point of λ in the step rule
+CLIMB_CFG3          3:0      LAMBDA_SHIFT              4         Binary point of λ in the step rule
 ==================  =======  ========================  ========  ===================================
 
 Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
@@ -2589,16 +2589,16 @@ DELTA             CLIMB_CFG0  4      Perturbation δ in codes (0 acts as 1), and
 STEP_MIN          CLIMB_CFG0  1      Smallest step size, in units of δ (0 acts as 1)
 STEP_MAX          CLIMB_CFG0  8      Largest step size, in units of δ
 FILT_K            CLIMB_CFG0  2      Filter shift
-KAPPA             CLIMB_CFG0  0x04   Elasticity bound κ, 1/64 units
+KAPPA             CLIMB_CFG0  0x08   Elasticity bound κ, 1/64 units
 SEED              CLIMB_CFG1  ACE1   LFSR seed, loaded at a start
-SETTLE_US         CLIMB_CFG1  5      Settle point, µs after the epoch tick
-T_SHIFT           CLIMB_CFG2  0      Right shift of ΔT and of the pair throughput
+SETTLE_US         CLIMB_CFG1  7      Settle point, µs after the epoch tick
+T_SHIFT           CLIMB_CFG2  5      Right shift of ΔT and of the pair throughput
 P_SHIFT           CLIMB_CFG2  0      Right shift of ΔP, the pair power and the
                                      budget
 PHASE_THR         CLIMB_CFG2  0x10   Band widening θ, 1/256 units
-DEAD_BAND         CLIMB_DEAD  0      Dead band D of the step rule and the
+DEAD_BAND         CLIMB_DEAD  64     Dead band D of the step rule and the
                                      crossings, G_T units
-LAMBDA_SHIFT      CLIMB_CFG3  8      Binary point L of λ
+LAMBDA_SHIFT      CLIMB_CFG3  4      Binary point L of λ
 ================  ==========  =====  ===============================================
 
 The status words are listed below. They are read-only.
@@ -2705,16 +2705,52 @@ Work tick at the settle point                        Loads the previous sample o
 14.12 Settings
 --------------
 
-The step size doubles at most once per pair, from k_min. With DELTA 4,
-STEP_MIN 1 and STEP_MAX 8 the base moves 4, 8, 16 and then 32 codes per pair,
-316 codes in 12 pairs, so a climb from the safe code to the top of a table
-spanning 250 codes fits within 11 pairs even when the first pair is discarded.
-The budget halves any of these steps that would pass the cap. T_SHIFT and
-P_SHIFT must be chosen so that ``ΔT`` and ``ΔP`` of one pair fit 16 bits at the
-plant's scale without falling to a few counts, and so that the budget terms
-(``L_g · n >> P_SHIFT``) stay well inside 32 bits. The cap rule balances at
-λ = 2\ :sup:`L`·G_T / G_P, so LAMBDA_SHIFT must place that value inside
-LAMBDA_RANGE, where the limiter's integration reaches it within a few epochs.
+The climber is shipped with one set of settings for every workload and cap.
+Its own fields take these values at reset. The set was chosen from the ranges
+of the chip's cluster parameters (512 to 1280 operations per cycle, 6 to
+12 nF, usable rail 0.73 to 1.38 V) on a closed-loop model of the plant, never
+from one workload's optimum. The limiter's fields below belong to the set,
+because the budget and λ count from them, and firmware writes them. The
+values and their reasons are given in the table below.
+
+================  =========  ===========================================================
+Field             Value      Reason
+================  =========  ===========================================================
+DELTA             4          ±0.04 GHz gives a pair work difference far above the count
+                             quantisation at 512 operations per cycle, while the − half
+                             at an entry top costs about 1 % of that cluster
+STEP_MIN          1          The smallest step is δ
+STEP_MAX          8          Steps of 4, 8, 16 and 32 codes cross 64 to 250 in 8 moves,
+                             within the 12 pairs of the range target
+FILT_K            2          Four-pair filter. The agreement rule keeps its lag from
+                             moving a base
+KAPPA             8          A pair that straddles a knee by x codes has an elasticity
+                             of about x/(2δ), so κ = 1/8 turns one code of straddle
+                             elastic and parks the − half at or above the knee
+DEAD_BAND         64         0.7 to 1.7 % of one pair's G_T over the range of operations
+                             per cycle
+SETTLE_US         7          The computation ends about 2.3 µs after the pair tick, and a
+                             32-code step crosses up to 6 entries: 1.7 µs of slew and a
+                             2 µs relock. The window keeps 3 µs of a 10 µs epoch
+T_SHIFT           5          One pair's ΔT at 1280 operations per cycle and 8 codes
+                             stays inside 16 bits
+P_SHIFT           0          One pair's ΔP is 40 to 250 units
+LAMBDA_SHIFT      4          The cap rule then balances at λ = 10·μ, with μ in
+                             operations per ns per W
+LAMBDA_MIN        0          No price without a binding cap
+LAMBDA_MAX        4000       Above 10·μ of the best cluster at the lowest voltage where
+                             a cap can bind (μ of 38 to 240)
+LAMBDA_CFG        0          λ rises by the guard band each epoch while the budget cuts,
+                             and reaches a poorer cluster's ratio within about 10 epochs
+GUARD0..2         LIMIT/128  The budget and λ count from LIMIT − GUARD. A wider band
+                             costs throughput at every binding cap
+================  =========  ===========================================================
+
+The step budget keeps the fast window under the limit by the climber's own
+steps, and the limiter's ceiling remains the backstop for changes in the
+plant. SETTLE_US must cover the computation (section 14.8) and the slowest
+transition, a rail raise across the largest step plus a relock, or the pairs
+that follow a crossing are left out.
 
 15 Log
 ======

@@ -164,9 +164,10 @@ package lyr_regs_pkg;
       SH_QUIET:             return 32'h0004_1200;
       SH_DROOP_CFG:         return 32'h0064_0410;
       SH_DROOP_TIME:        return 32'h0020_0040;
-      SH_CLIMB_CFG0:        return 32'h0400_2814;
-      SH_CLIMB_CFG1:        return 32'h0005_ACE1;
-      SH_CLIMB_CFG2:        return 32'h0010_0000;
+      SH_CLIMB_CFG0:        return 32'h0800_2814;
+      SH_CLIMB_CFG1:        return 32'h0007_ACE1;
+      SH_CLIMB_CFG2:        return 32'h0010_0005;
+      SH_CLIMB_DEAD:        return 32'h0000_0040;
       SH_THERM_CFG:         return 32'h43FF_4010;
       SH_THERM_TIME:        return 32'h0010_0064;
       SH_THERM_FLOOR:       return 32'h0000_0010;
@@ -176,7 +177,7 @@ package lyr_regs_pkg;
       SH_LOG_CFG:           return 32'h0000_FFFF;
       SH_PROXY_LEAK:        return 32'h7000_9000;
       SH_PROXY_DYN:         return 32'h0000_0010;
-      SH_CLIMB_CFG3:        return 32'h0000_0008;
+      SH_CLIMB_CFG3:        return 32'h0000_0004;
       default:              return 32'h0000_0000;
     endcase
   endfunction

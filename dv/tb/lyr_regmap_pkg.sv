@@ -275,7 +275,7 @@ package lyr_regmap_pkg;
   localparam int unsigned PROXY_DYN_SHIFT_LSB = 0;
   localparam int unsigned PROXY_DYN_CAL_DEAD_LSB = 16;
 
-  localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0008;
+  localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0004;
   localparam logic [31:0] CLIMB_CFG3_MASK = 32'h0000_000F;
 
   // Read-only words of the droop, thermal, climber and proxy units
