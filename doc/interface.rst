@@ -2354,19 +2354,20 @@ Each cluster keeps a step size *k* (CLIMB_STEP) and a last direction *h*
 (none, up or down). With ``k_min = max(1, STEP_MIN)`` and ``k_max =
 max(k_min, STEP_MAX)``, a kept cluster with ``d ≠ 0`` updates:
 
-======================================================  ====================
-Condition, first that holds                             New *k* before clamp
-======================================================  ====================
-Cap-and-climb mode, elastic cluster, ``d`` = −1         k_min
-Energy-efficiency mode, elastic cluster, and the rule   ``k >> 1``
-had not given +1 in both evaluations (a forced step up)
-*h* is not none and ``d ≠ h`` (a flip)                  ``k >> 1``
-*h* = ``d``                                             ``2·k``
-*h* is none                                             *k*
-======================================================  ====================
+==============================================================  ====================
+Condition, first that holds                                     New *k* before clamp
+==============================================================  ====================
+Cap-and-climb mode, elastic cluster, ``d`` = −1                 k_min
+Energy-efficiency mode, a forced step up                        ``k >> 1``
+*h* is not none and ``d ≠ h`` (a flip)                          ``k >> 1``
+*h* = ``d``                                                     ``2·k``
+*h* is none                                                     *k*
+==============================================================  ====================
 
-The forced step up counts as a flip, so a memory-bound cluster that the
-verdict sends back above its knee settles there instead of doubling its step.
+A step up is forced when an elastic cluster in energy-efficiency mode had
+not been given +1 by the rule in both evaluations. It counts as a flip, so a
+memory-bound cluster that the verdict sends back above its knee settles there
+instead of doubling its step.
 A cap-rule step down of an elastic cluster does not double, because λ lags
 the window by a pair or more and a doubling descent would overshoot. The new
 *k* is clamped to [k_min, k_max], *h* takes ``d``, and the cluster's move is
@@ -2374,10 +2375,9 @@ the window by a pair or more and a doubling descent would overshoot. The new
 ``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
 *h*.
 
-Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start). In
-energy-efficiency mode a kept cluster whose step is forced up (second row of
-the table above) sets ``K_c ← min(255, b + k·δ)`` with its new *k*, the base
-that the step aims at. A step down in energy-efficiency mode stops at the
+Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start). A
+kept cluster whose step is forced up sets ``K_c ← min(255, b + k·δ)`` with its
+new *k*, the base that the step aims at. A step down in energy-efficiency mode stops at the
 floor: its move is ``m = −min(k·δ, max(0, b − K_c))``. A cluster flagged by
 the phase test clears its floor, because its knee may have moved. The floor
 holds a memory-bound cluster at the base where its pair last straddled the
