@@ -128,7 +128,9 @@ that covers the finding.
        the latest µs total and the pair's mean. Each step is priced from the
        pair's raw power per code over the codes it moves, and a crossing from
        two proxy rail estimates.
-     - ``climb_opt_*`` (fast window within 2 % of the cap), ``climb_r7_range``.
+     - ``climb_opt_*`` and ``climb_r13_*`` (fast window within 2 % of the
+       cap, from code 80 and from code 64 with the largest step bound),
+       ``climb_r7_range``.
    * - R14
      - Energy-efficiency crossings judged on the rail's throughput per watt
        alone park memory-bound clusters climbing from code 80 at the first
@@ -138,7 +140,7 @@ that covers the finding.
      - In this mode elasticity decides first. Elastic clusters cross up within
        the budget and are never moved down by a crossing, and the − half
        parks at or above the knee.
-     - ``climb_effic_target`` from a low and a high start,
+     - ``climb_effic_target`` (high start), ``climb_effic_target_low``,
        ``climb_r6_effic_knee``.
    * - R15
      - Filter lag in cap-and-climb mode carried the memory-bound clusters of
@@ -149,7 +151,8 @@ that covers the finding.
      - A cluster steps only when its raw and filtered directions agree, an
        inelastic cluster steps down toward its knee in both modes, and λ rises
        while the budget cuts step-ups.
-     - ``climb_opt_mixed_lo``, ``climb_opt_mixed_hi``.
+     - ``climb_opt_mixed_lo``, ``climb_opt_mixed_hi``, ``climb_opt_exchange``
+       (a poorer cluster gives power to a better one).
    * - R16
      - A cluster held at 214 by a clock timeout kept the rail at entry 25
        while the bases needed entry 24, so no pair matched its rail code and
@@ -157,7 +160,7 @@ that covers the finding.
      - Medium
      - The pair's entry is taken from the highest of the base codes and the
        held codes of clusters with a clock fault.
-     - ``climb_clock_fault``.
+     - ``climb_r16_fault_down``, ``climb_clock_fault``.
 
 2 Second review
 ===============
