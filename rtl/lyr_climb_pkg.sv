@@ -30,8 +30,12 @@ package lyr_climb_pkg;
     return index;
   endfunction
 
+  // Guarded voltage code, saturating, for an entry that a commit of a larger
+  // guard has taken out of use while its pair runs
   function automatic vcode_t guarded(input vcode_t code, input vcode_t guard);
-    return code + guard;
+    logic [VCODE_W:0] sum;
+    sum = {1'b0, code} + {1'b0, guard};
+    return sum[VCODE_W] ? VCODE_MAX : sum[VCODE_W-1:0];
   endfunction
 
   // Step of a cluster at a level: a step down whole, a step up shifted right

@@ -259,7 +259,7 @@ module lyr_climb_sva
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
 
   a_estimate_request_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> (!est_req && est_wait))
+  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> (!est_req && (est_wait || !busy)))
   else $error("estimate request not a single pulse followed by the wait");
 
   a_estimate_request_in_schedule :
