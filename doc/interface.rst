@@ -2133,8 +2133,9 @@ In this section ``fcode(i)`` and ``vcode(i)`` are the fields of compute entry
 ≥ x``, or *N* when no usable entry qualifies. It is found by parallel compares
 and a priority select, as in the arbiter. For an entry *i*, ``F(i) =
 fcode(i)``, the lowest code of the entry is ``L(i) = fcode(i − 1) + 1`` for
-*i* > 0 and F_LO for *i* = 0, and its voltage code is ``V(i) = vcode(i) +
-LL_GUARD_C``.
+*i* > 0 and F_LO for *i* = 0, and its voltage code is ``V(i) = min(255, vcode(i)
++ LL_GUARD_C)``. The bound matters only for the pair's own entry after a
+commit that raised the guard while the pair ran.
 
 Each pair runs at one entry *e*, the entry of ``max(b_0, …, b_7, H_f)`` over
 the base codes with which the pair starts. The highest cluster then needs
