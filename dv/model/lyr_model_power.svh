@@ -119,6 +119,7 @@ class power_model;
   localparam int PWR_MAX = (1 << 18) - 1;
   localparam int NO_LIMIT = 255;
   localparam int SHIFT_MAX = 10;
+  localparam int HELD_DELAY = 13;
 
   power_config cfg;
   power_config staged;
@@ -168,8 +169,12 @@ class power_model;
   bit          any_over;
   bit          fell;
 
-  // Ceiling
+  // Ceiling. The tests set the highest held code and the climber's budget
+  // flag before every clock().
   int          highest_grant;
+  int          highest_held;
+  bit          budget_cut;
+  int          ceiling_wait;
   int          ceiling;
   bit          ceil_active;
   int          rise_count;
@@ -225,6 +230,9 @@ class power_model;
     oc_hold        = 0;
     oc_active      = 1'b0;
     highest_grant  = NO_LIMIT;
+    highest_held   = 0;
+    budget_cut     = 1'b0;
+    ceiling_wait   = 0;
     ceiling        = NO_LIMIT;
     ceil_active    = 1'b0;
     rise_count     = 0;
@@ -284,6 +292,14 @@ class power_model;
     int stale_limit;
     int prior_power;
     stale_limit = (cfg.stale_us == 0) ? 1 : cfg.stale_us;
+
+    // Ceiling of the last power valid, with the held codes of V + 13
+    if (ceiling_wait > 0) begin
+      ceiling_wait--;
+      if (ceiling_wait == 0) begin
+        ceiling_step();
+      end
+    end
 
     // Overcurrent hold counts ticks once the registered alert is low
     if (us_tick && !oc_reg[0] && oc_hold > 0) begin
@@ -448,7 +464,7 @@ class power_model;
 
     update_headroom();
     evaluate_channels();
-    ceiling_step();
+    ceiling_wait = HELD_DELAY;
   endfunction
 
   // The lower clamp is applied first, so an empty range gives LAMBDA_MAX
@@ -464,6 +480,9 @@ class power_model;
     lambda_base  = lambda;
     lambda_error = longint'(window[tightest]) -
                    (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
+    if (budget_cut && lambda_error < longint'(cfg.guard[tightest])) begin
+      lambda_error = longint'(cfg.guard[tightest]);
+    end
     lambda = lambda_next(lambda_base, lambda_error, cfg.lambda_shift, cfg.lambda_min,
                          cfg.lambda_max);
   endfunction
@@ -538,7 +557,8 @@ class power_model;
   endfunction
 
   // One microsecond of the ceiling, after the channels. A fall from an
-  // inactive ceiling starts at the highest grant without the limiter ceiling.
+  // inactive ceiling starts at the highest held code, and a rise releases
+  // above the highest grant without the limiter ceiling.
   function void ceiling_step();
     int base;
     int next;
@@ -562,7 +582,7 @@ class power_model;
     if (any_hot && ceil_active && since_fall < fall_limit) begin
       rise_count = 0;
     end else if (any_hot) begin
-      base = ceil_active ? ceiling : highest_grant;
+      base = ceil_active ? ceiling : highest_held;
       next = base - fall_step();
       if (next < cfg.ceil_floor) begin
         next = cfg.ceil_floor;

@@ -97,6 +97,8 @@ typedef struct {
   int              zone_temp   [8];
   bit              pwr_valid;
   int              rail_pwr;
+  bit              est_req;
+  int              est_vcode   [2];
 } proxy_inputs_t;
 
 // Outputs of one cycle, on the links and in the counters
@@ -115,6 +117,8 @@ typedef struct {
   int              event_code;
   int              event_index;
   int              event_data;
+  bit              est_valid;
+  int              est_rail    [2];
 } proxy_outputs_t;
 
 // ----------------------------------------------------------------------------
@@ -127,6 +131,9 @@ class proxy_model;
   localparam int OUT_FIRST   = 148;
   localparam int RAIL_OUT    = 206;
   localparam int STEP_FORM   = 208;
+  localparam int EST_FIRST   = 210;
+  localparam int EST_PASS    = 80;
+  localparam int EST_LAST    = 369;
   localparam int PWR_MAX     = (1 << 18) - 1;
   localparam int COUNT_MAX   = 'hFFFF;
   localparam int EV_OVERRUN  = 'h20;
@@ -174,6 +181,23 @@ class proxy_model;
   int             measured;
   int             step_sign;
   int             step_scale;
+
+  // Rail estimates for the climber
+  bit             est_pending;
+  int             est_code     [2];
+  bit             est_forming;
+  int             est_pass_code [2];
+  longint         est_product;
+  int             est_v;
+  int             est_v_point;
+  int             est_v_frac;
+  int             est_t_point  [8];
+  int             est_t_frac   [8];
+  longint         est_sum;
+  int             est_base;
+  int             est_value    [2];
+  int             est_out_wait;
+  int             est_answers;
 
   // Calibration
   int             scale;
@@ -235,6 +259,15 @@ class proxy_model;
     end
     running       = 0;
     r             = 0;
+    est_pending   = 0;
+    est_forming   = 0;
+    est_out_wait  = 0;
+    est_answers   = 0;
+    for (int p = 0; p < 2; p++) begin
+      est_code[p]      = 0;
+      est_pass_code[p] = 0;
+      est_value[p]     = 0;
+    end
     scale         = 'h4000;
     at_min        = 0;
     at_max        = 0;
@@ -251,6 +284,8 @@ class proxy_model;
     out.scale      = scale;
     out.cal_frozen = 1;
     for (int c = 0; c < 8; c++) out.cluster_pwr[c] = 0;
+    out.est_rail[0] = 0;
+    out.est_rail[1] = 0;
     rounds         = 0;
     steps_up       = 0;
     steps_down     = 0;
@@ -301,6 +336,18 @@ class proxy_model;
       point = q;
       frac  = ((d << 8) >> shift) % 256;
     end
+  endfunction
+
+  function int leak_at(int vp, int vf, int tp, int tf);
+    int i1;
+    int j1;
+    int la;
+    int lb;
+    i1 = (vp < 7) ? vp + 1 : 7;
+    j1 = (tp < 7) ? tp + 1 : 7;
+    la = lerp(leak[8 * vp + tp], leak[8 * vp + j1], tf);
+    lb = lerp(leak[8 * i1 + tp], leak[8 * i1 + j1], tf);
+    return lerp(la, lb, vf);
   endfunction
 
   function int leak_of(int c);
@@ -357,6 +404,7 @@ class proxy_model;
     next               = out;
     next.cluster_valid = 0;
     next.rail_valid    = 0;
+    next.est_valid     = 0;
     next.irq_overrun   = 0;
     next.event_valid   = 0;
     bound              = 0;
@@ -380,6 +428,17 @@ class proxy_model;
     if (flags_due) begin
       bound_wait = form_flags(bound_wait_flags);
       flags_due  = 0;
+    end
+
+    // Estimates shown three cycles after the passes end
+    if (est_out_wait > 0) begin
+      est_out_wait--;
+      if (est_out_wait == 0) begin
+        next.est_valid   = 1;
+        next.est_rail[0] = est_value[0];
+        next.est_rail[1] = est_value[1];
+        est_answers++;
+      end
     end
 
     // Round start and the snapshot
@@ -503,8 +562,65 @@ class proxy_model;
           else steps_down++;
         end
         flags_due = 1;
-        running   = 0;
         rounds++;
+        if (est_pending) begin
+          est_forming   = 1;
+          est_pending   = 0;
+          est_pass_code = est_code;
+        end else begin
+          running = 0;
+        end
+      end
+
+      // Two estimate passes after the round
+      if (est_forming && r >= EST_FIRST) begin
+        int p;
+        int u;
+        p = (r - EST_FIRST) / EST_PASS;
+        u = r - EST_FIRST - EST_PASS * p;
+        if (p < 2) begin
+          if (u == 0) begin
+            est_product = longint'(est_pass_code[p]) * longint'(cfg.vmap_slope);
+            est_sum     = 0;
+          end
+          if (u == 3) begin
+            longint mapped;
+            mapped = longint'(cfg.vmap_offset) + (est_product >> 8);
+            est_v  = (mapped > 4095) ? 4095 : int'(mapped);
+          end
+          if (u == 4) begin
+            place(est_v, cfg.leak_v_base, cfg.leak_v_shift, est_v_point, est_v_frac);
+          end
+          for (int c = 0; c < 8; c++) begin
+            if (u == 8 + 8 * c) begin
+              place(snap_temp[c], cfg.leak_t_base, cfg.leak_t_shift, est_t_point[c],
+                    est_t_frac[c]);
+            end
+            if (u == 9 + 8 * c) begin
+              longint q;
+              longint dynamic;
+              longint product;
+              int     leakage_now;
+              leakage_now = leak_at(est_v_point, est_v_frac, est_t_point[c], est_t_frac[c]);
+              q       = ((longint'(est_v) << 4) * (longint'(est_v) << 4)) >> 16;
+              dynamic = (longint'(dyn[c]) * q) >> 16;
+              product = ((dynamic + longint'(leakage_now)) * longint'(scale)) >> 14;
+              est_sum += (product > PWR_MAX) ? PWR_MAX : product;
+            end
+          end
+          if (u == 24) begin
+            est_base = cfg.base_power;
+          end
+          if (u == EST_PASS - 1) begin
+            est_sum += longint'(est_base);
+            est_value[p] = (est_sum > PWR_MAX) ? PWR_MAX : int'(est_sum);
+          end
+        end
+        if (r == EST_LAST) begin
+          est_forming  = 0;
+          running      = 0;
+          est_out_wait = 2;
+        end
       end
       r++;
     end
@@ -551,6 +667,13 @@ class proxy_model;
       while (((merged >> next.event_index) & 1) == 0) next.event_index++;
       next.event_data  = merged;
       deferred_mask    = 0;
+    end
+
+    // Requests are pending from the next cycle
+    if (in.est_req) begin
+      est_pending = 1;
+      est_code[0] = in.est_vcode[0];
+      est_code[1] = in.est_vcode[1];
     end
 
     // Commit at the epoch tick, seen from the next cycle; the count runs on

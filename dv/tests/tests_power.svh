@@ -98,6 +98,18 @@ task automatic pwr_mismatch(input string msg);
   end
 endtask
 
+// Highest held code of the sequencer, which starts the limiter ceiling
+function automatic int pwr_highest_held();
+  int highest;
+  highest = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(u_dut.dvfs_bus.fcode_held[c]) > highest) begin
+      highest = int'(u_dut.dvfs_bus.fcode_held[c]);
+    end
+  end
+  return highest;
+endfunction
+
 task automatic pwr_compare(input string what, input longint seen, input longint expected);
   if (seen != expected) begin
     pwr_mismatch($sformatf("%s is %0d, model %0d", what, seen, expected));
@@ -230,6 +242,8 @@ always @(posedge clk) begin
       end
     end
     commit_before = pwr_model.commit_waiting;
+    pwr_model.highest_held = pwr_highest_held();
+    pwr_model.budget_cut   = (u_dut.climb_bus.budget_cut === 1'b1);
     pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (commit_before && !pwr_model.commit_waiting) begin
       pwr_commit_cycle = cycle_count;

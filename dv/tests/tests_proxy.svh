@@ -144,6 +144,19 @@ task automatic prx_check_cycle(input longint n);
     prx_round_checks++;
   end
 
+  if (u_dut.proxy_bus.est_valid !== expected.est_valid) begin
+    prx_mismatch($sformatf("cycle %0d: est_valid %b, model %0b", n, u_dut.proxy_bus.est_valid,
+                           expected.est_valid));
+  end
+  if (expected.est_valid) begin
+    for (int p = 0; p < 2; p++) begin
+      if (u_dut.proxy_bus.est_rail[p] !== pwr_t'(expected.est_rail[p])) begin
+        prx_mismatch($sformatf("cycle %0d: rail estimate %0d is %0d, model %0d", n, p,
+                               u_dut.proxy_bus.est_rail[p], expected.est_rail[p]));
+      end
+    end
+  end
+
   if (u_dut.proxy_bus.scale !== scale_t'(expected.scale) ||
       u_dut.proxy_bus.scale_at_min !== expected.at_min ||
       u_dut.proxy_bus.scale_at_max !== expected.at_max) begin
@@ -259,6 +272,8 @@ always @(posedge clk) begin
     inputs.vcode_out  = int'(u_dut.dvfs_bus.vcode_out[RAIL_COMPUTE]);
     inputs.pwr_valid  = (u_dut.telem_bus.pwr_valid === 1'b1);
     inputs.rail_pwr   = int'(u_dut.telem_bus.rail_pwr[RAIL_COMPUTE]);
+    inputs.est_req    = (u_dut.proxy_bus.est_req === 1'b1);
+    for (int p = 0; p < 2; p++) inputs.est_vcode[p] = int'(u_dut.proxy_bus.est_vcode[p]);
     prx_since_tick = inputs.us_tick ? 0 : prx_since_tick + 1;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       inputs.zone_temp[c] = int'(u_dut.therm_bus.zone_temp[c]);
@@ -286,6 +301,8 @@ always @(posedge clk) begin
       v_code[r] = int'(rail_v[r]);
       i_code[r] = int'(rail_i[r]);
     end
+    prx_pwr.highest_held = pwr_highest_held();
+    prx_pwr.budget_cut   = (u_dut.climb_bus.budget_cut === 1'b1);
     prx_pwr.clock(inputs.us_tick, inputs.epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (inputs.pwr_valid) begin
       prx_pwr.highest_grant = prx_highest_grant();
