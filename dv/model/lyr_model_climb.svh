@@ -24,6 +24,14 @@ class climb_config;
   int f_lo;
   int top;
 
+  // Compute table and the window limits that the budget reads
+  int vcode       [32];
+  int fcode       [32];
+  int ll_guard;
+  int top_entry;
+  int limit       [3];
+  int guard       [3];
+
   // Register reset values
   function new();
     mode         = 0;
@@ -43,8 +51,18 @@ class climb_config;
     for (int c = 0; c < 8; c++) begin
       fmax[c] = 255;
     end
-    f_lo = 1;
-    top  = 1;
+    for (int i = 0; i < 32; i++) begin
+      vcode[i] = 0;
+      fcode[i] = 0;
+    end
+    for (int w = 0; w < 3; w++) begin
+      limit[w] = (1 << 18) - 1;
+      guard[w] = 0;
+    end
+    ll_guard  = 0;
+    top_entry = 0;
+    f_lo      = 1;
+    top       = 1;
   endfunction
 
   function climb_config copy();
@@ -67,6 +85,12 @@ class climb_config;
     other.fmax         = fmax;
     other.f_lo         = f_lo;
     other.top          = top;
+    other.vcode        = vcode;
+    other.fcode        = fcode;
+    other.ll_guard     = ll_guard;
+    other.top_entry    = top_entry;
+    other.limit        = limit;
+    other.guard        = guard;
     return other;
   endfunction
 
@@ -96,15 +120,59 @@ class climb_config;
     return {fmax[4*half+3][7:0], fmax[4*half+2][7:0], fmax[4*half+1][7:0], fmax[4*half][7:0]};
   endfunction
 
-  // Cluster limits from the compute table and its guard
-  function void set_limits(int vcode[32], int fcode[32], int ll_guard);
-    f_lo = (fcode[0] == 0) ? 1 : fcode[0];
-    top  = f_lo;
+  // Cluster limits and usable entries from the compute table and its guard
+  function void set_limits(int vcode_in[32], int fcode_in[32], int ll_guard_in);
+    vcode     = vcode_in;
+    fcode     = fcode_in;
+    ll_guard  = ll_guard_in;
+    f_lo      = (fcode[0] == 0) ? 1 : fcode[0];
+    top       = f_lo;
+    top_entry = 0;
     for (int i = 0; i < 32; i++) begin
       if (vcode[i] + ll_guard <= 255) begin
-        top = fcode[i];
+        top       = fcode[i];
+        top_entry = i;
       end
     end
+  endfunction
+
+  function void set_window_limits(int limit_in[3], int guard_in[3]);
+    limit = limit_in;
+    guard = guard_in;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Entries, found as the arbiter finds them
+  // ------------------------------------------------------------------
+  function int entry_of(int code);
+    for (int i = 0; i <= top_entry; i++) begin
+      if (fcode[i] >= code) return i;
+    end
+    return top_entry;
+  endfunction
+
+  function int entry_top(int e);
+    return fcode[e];
+  endfunction
+
+  function int entry_low(int e);
+    return (e == 0) ? f_lo : fcode[e-1] + 1;
+  endfunction
+
+  function int entry_vcode(int e);
+    return vcode[e] + ll_guard;
+  endfunction
+
+  // Lowest window limit less its guard, in 0 to 65535
+  function int least_limit();
+    int least;
+    least = limit[0] - guard[0];
+    for (int w = 1; w < 3; w++) begin
+      if (limit[w] - guard[w] < least) least = limit[w] - guard[w];
+    end
+    if (least < 0) least = 0;
+    if (least > 65535) least = 65535;
+    return least;
   endfunction
 endclass
 
@@ -126,16 +194,21 @@ class climb_inputs;
   int          cluster_pwr [8];
   int          grant       [8];
   int          fcode_ack   [8];
+  int          fcode_held  [8];
   bit [7:0]    clk_busy;
   bit [7:0]    clk_fault;
+  int          vcode_ack;
   int          limit_ceiling;
   bit          ceil_active;
   int          headroom;
   int          i_headroom;
+  int          total_pwr;
   int          therm_ceiling [8];
   bit          oc_active;
   int          oc_ceiling;
   int          lambda;
+  bit          est_valid;
+  int          est_rail    [2];
 
   function new();
     cfg = new();
@@ -144,14 +217,20 @@ class climb_inputs;
       cluster_pwr[c]   = 0;
       grant[c]         = 0;
       fcode_ack[c]     = 0;
+      fcode_held[c]    = 0;
       therm_ceiling[c] = 255;
     end
     limit_ceiling = 255;
     ceil_active   = 1'b0;
     headroom      = 0;
     i_headroom    = 0;
+    total_pwr     = 0;
+    vcode_ack     = 0;
     oc_ceiling    = 255;
     lambda        = 0;
+    est_valid     = 1'b0;
+    est_rail[0]   = 0;
+    est_rail[1]   = 0;
   endfunction
 endclass
 
@@ -169,6 +248,20 @@ class climb_pair_record;
   bit [7:0] skipped;
   bit       up_gate;
   bit [7:0] pulled_down;
+  bit [7:0] elastic;
+  bit [7:0] crossed_up;
+  bit [7:0] crossed_down;
+  bit [7:0] parked;
+  bit       budget_cut;
+  bit       half_delta;
+  bit       estimates;
+  int       level;
+  int       delta_next;
+  int       entry;
+  int       target_entry;
+  int       est_rail    [2];
+  longint   headroom;
+  longint   cost;
   int       base_before [8];
   int       base_after  [8];
   int       up_code     [8];
@@ -184,14 +277,24 @@ class climb_pair_record;
   int       mode;
 endclass
 
+
 // ----------------------------------------------------------------------------
 // Climber state, stepped once per clock cycle
 // ----------------------------------------------------------------------------
 class climb_model;
-  localparam int COMPUTE_CYCLES = 388;
-  localparam int WRITE_FIRST = 163;
+  localparam int LIMITS_AT     = 1;
+  localparam int LAMBDA_AT     = 132;
+  localparam int WRITE_FIRST   = 163;
   localparam int WRITE_SPACING = 32;
-  localparam int DIR_NONE = 0;
+  localparam int REQUEST_AT    = 391;
+  localparam int WAIT_FIRST    = 392;
+  localparam int WAIT_LAST     = 2439;
+  localparam int END_AFTER_W   = 160;
+  localparam int DIR_NONE      = 0;
+  localparam int EV_DISCARD    = 'h40;
+  localparam int EV_PHASE      = 'h41;
+  localparam int EV_SKIP       = 'h42;
+  localparam int EV_START      = 'h43;
 
   // Visible state
   int       request      [8];
@@ -202,28 +305,47 @@ class climb_model;
   bit [7:0] sign;
   bit [7:0] discarded;
   bit [7:0] skipped;
+  bit [7:0] parked;
+  bit       budget_cut;
+  bit       half_delta;
+  int       entry;
   bit       pair_active;
   int       pairs;
   int       discard_count;
   int       irq_count;
+  bit       irq;
+  bit       est_req;
+  int       est_vcode    [2];
 
-  // Internal state
+  // Event shown in the next cycle
+  bit       ev_valid;
+  int       ev_code;
+  int       ev_index;
+  int       ev_data;
+
+  // Per cluster
   bit       running;
   int       lfsr;
   int       last_dir     [8];
+  int       cost_code    [8];
+  int       gain_code    [8];
   bit       ref_valid    [8];
   longint   ref_mean     [8];
   int       ref_base     [8];
+
+  // Present pair
   int       pair_base    [8];
   int       up_code      [8];
   int       down_code    [8];
-  int       plus_request [8];
   int       minus_request[8];
   bit       in_pair;
   bit       half;
   bit       commit_inside;
-  bit [7:0] left_out;
   int       since_mid;
+  bit [7:0] left_out;
+  bit       rail_bad;
+  int       rail_ref;
+  int       pair_starts;
 
   // Measurement
   bit       settle_done;
@@ -233,34 +355,58 @@ class climb_model;
   bit [31:0] work_prev   [8];
   longint   work_sum     [2][8];
   longint   power_sum    [2][8];
-  longint   rail_sum     [2];
+  longint   total_sum    [2];
+  int       sample_count [2];
 
   // Pair-end computation
   bit       computing;
   int       compute_age;
+  int       end_age;
+  bit       waiting;
   bit       pair_ended;
   bit       commit_at_end;
-  bit       up_gate;
   climb_config job_cfg;
-  int       ceiling      [8];
+  int       job_lambda;
+  int       job_entry;
+  int       hi_fault;
+  longint   job_least;
+  longint   job_total;
   int       f_hi         [8];
-  int       next_base    [8];
-  int       next_step    [8];
-  int       next_gt      [8];
-  int       next_gp      [8];
-  bit [7:0] next_discarded;
-  bit       next_counts;
-  bit       next_discard;
+  int       ceiling      [8];
+  int       top_c        [8];
   bit [7:0] job_sign;
-  longint   job_work     [2][8];
-  longint   job_power    [2][8];
-  longint   job_rail     [2];
   bit [7:0] job_left_out;
+  bit       job_rail_bad;
   bit       job_commit_inside;
   int       job_base     [8];
   int       job_up       [8];
   int       job_down     [8];
-  int       write_mask;
+  longint   job_work     [2][8];
+  longint   job_power    [2][8];
+  longint   job_total_sum[2];
+  int       job_count    [2];
+  bit [7:0] kept;
+  bit [7:0] elastic;
+  bit [7:0] flag_halves;
+  bit [7:0] flag_pair;
+  int       move         [8];
+  int       next_gt      [8];
+  int       next_gp      [8];
+  int       next_step    [8];
+  int       next_dir     [8];
+  int       next_cost    [8];
+  int       next_gain    [8];
+  int       target       [8];
+  int       cross_limit  [8];
+  int       full_entry;
+  bit       estimates;
+  int       est_rail     [2];
+  longint   headroom;
+  longint   level_cost;
+  int       level;
+  bit [7:0] next_parked;
+  bit       next_budget_cut;
+  climb_pair_record record;
 
   // Trace for the tests
   climb_pair_record records [$];
@@ -271,6 +417,11 @@ class climb_model;
   int       phase_events;
   int       discard_events;
   int       skip_events;
+  int       crossings_up;
+  int       crossings_down;
+  int       refusals;
+  int       budget_cuts;
+  int       absent_estimates;
   bit       trace;
 
   function new();
@@ -287,37 +438,64 @@ class climb_model;
       gt[c]        = 0;
       gp[c]        = 0;
       last_dir[c]  = DIR_NONE;
+      cost_code[c] = 0;
+      gain_code[c] = 0;
       ref_valid[c] = 1'b0;
       ref_mean[c]  = 0;
       ref_base[c]  = 0;
       work_prev[c] = 0;
+      pair_base[c] = 0;
+      up_code[c]   = 0;
+      down_code[c] = 0;
     end
     sign          = 0;
     discarded     = 0;
     skipped       = 0;
+    parked        = 0;
+    budget_cut    = 1'b0;
+    half_delta    = 1'b0;
+    entry         = 0;
     pair_active   = 1'b0;
-    in_pair       = 1'b0;
     pairs         = 0;
     discard_count = 0;
     irq_count     = 0;
+    irq           = 1'b0;
+    est_req       = 1'b0;
+    est_vcode[0]  = 0;
+    est_vcode[1]  = 0;
+    ev_valid      = 1'b0;
+    ev_code       = 0;
+    ev_index      = 0;
+    ev_data       = 0;
     running       = 1'b0;
     lfsr          = 1;
-    computing     = 1'b0;
-    compute_age   = 0;
+    in_pair       = 1'b0;
+    half          = 1'b0;
+    commit_inside = 1'b0;
+    since_mid     = 2;
+    left_out      = 0;
+    rail_bad      = 1'b0;
+    rail_ref      = 0;
     settle_done   = 1'b0;
     in_window     = 1'b0;
     us_in_epoch   = 0;
     work_loaded   = 1'b0;
-    half          = 1'b0;
-    commit_inside = 1'b0;
-    left_out      = 0;
-    since_mid     = 2;
+    computing     = 1'b0;
+    waiting       = 1'b0;
+    compute_age   = 0;
+    end_age       = 0;
+    pair_starts   = 0;
     starts        = 0;
     settle_points = 0;
     halves_without_settle = 0;
     phase_events  = 0;
     discard_events = 0;
     skip_events   = 0;
+    crossings_up  = 0;
+    crossings_down = 0;
+    refusals      = 0;
+    budget_cuts   = 0;
+    absent_estimates = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -354,11 +532,20 @@ class climb_model;
     return (a < b) ? a : b;
   endfunction
 
+  static function longint min_long(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
   static function int lfsr_step(int x);
     return (x >> 1) ^ ((x & 1) ? 'hB400 : 0);
   endfunction
 
-  // Band test of section 14.5.1 on two sums and their codes
+  // Ceiling of 32768 / g for a gap of 1 to 30
+  static function longint recip(int g);
+    return (32768 + g - 1) / g;
+  endfunction
+
+  // Band test on two sums and their codes
   static function bit band_flag(longint high_sum, longint low_sum, int f_high, int f_low,
                                 int theta);
     int     n;
@@ -372,16 +559,23 @@ class climb_model;
     return (256 * a < (256 - theta) * z) || (128 * (a * f_low) > z * w);
   endfunction
 
-  function int clamp_code(int x, int c);
-    return max_int(job_cfg.f_lo, min_int(x, f_hi[c]));
-  endfunction
-
   function void clear_sums(int h);
     for (int c = 0; c < 8; c++) begin
       work_sum[h][c]  = 0;
       power_sum[h][c] = 0;
     end
-    rail_sum[h] = 0;
+    total_sum[h]    = 0;
+    sample_count[h] = 0;
+  endfunction
+
+  // Entry of the highest of a set of codes and the faulted held code
+  function int entry_of_top(int codes[8], int held);
+    int high;
+    high = held;
+    for (int c = 0; c < 8; c++) begin
+      high = max_int(high, codes[c]);
+    end
+    return job_cfg.entry_of(high);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -391,22 +585,26 @@ class climb_model;
     bit run_now;
     bit pair_tick;
     bit mid_tick;
-    bit busy;
     bit [31:0] delta_work;
 
     run_now   = in.enable && in.running && !in.safe_active &&
                 (in.cfg.mode == 1 || in.cfg.mode == 2);
     pair_tick = in.epoch_tick && !in.pair_phase;
     mid_tick  = in.epoch_tick && in.pair_phase;
+    est_req   = 1'b0;
+    ev_valid  = 1'b0;
+    irq       = 1'b0;
 
-    // Stop: pair and computation abandoned
+    // Stop: pair, computation and any awaited estimate abandoned
     if (!run_now) begin
       if (running) begin
         computing   = 1'b0;
+        waiting     = 1'b0;
         in_pair     = 1'b0;
-        pair_active = 1'b0;
-        work_loaded = 1'b0;
         in_window   = 1'b0;
+        pair_active = 1'b0;
+        budget_cut  = 1'b0;
+        work_loaded = 1'b0;
       end
       running = 1'b0;
       for (int c = 0; c < 8; c++) begin
@@ -430,32 +628,49 @@ class climb_model;
     end
 
     // Computation schedule
-    busy = computing;
     if (computing) begin
       compute_age++;
-      if (compute_age == 1) begin
+      if (compute_age == LIMITS_AT) begin
         sample_job(in);
       end
-      if (compute_age == 4) begin
-        job_cfg.lambda_shift = in.cfg.lambda_shift;
-        compute(in.lambda);
+      if (compute_age == LAMBDA_AT) begin
+        job_lambda = in.lambda;
+        gradients();
       end
       for (int c = 0; c < 8; c++) begin
-        if (compute_age == WRITE_FIRST + WRITE_SPACING * c && compute_age >= 4) begin
+        if (compute_age == WRITE_FIRST + WRITE_SPACING * c) begin
           write_cluster(c);
         end
       end
-      if (compute_age == COMPUTE_CYCLES) begin
+      if (compute_age == REQUEST_AT - 1) begin
+        request_estimates();
+      end
+      if (waiting && compute_age >= WAIT_FIRST && compute_age <= WAIT_LAST &&
+          (in.est_valid || compute_age == WAIT_LAST)) begin
+        waiting     = 1'b0;
+        estimates   = in.est_valid;
+        est_rail[0] = in.est_rail[0];
+        est_rail[1] = in.est_rail[1];
+        end_age     = compute_age + END_AFTER_W;
+        decide();
+      end
+      if (!waiting && compute_age == end_age) begin
         finish_computation();
       end
+    end
+
+    // Rail code through the windows
+    if (in_window && in.vcode_ack != rail_ref) begin
+      rail_bad = 1'b1;
     end
 
     // Power sums
     if (in.rail_valid && in_window) begin
       for (int c = 0; c < 8; c++) begin
-        power_sum[half][c] += in.cluster_pwr[c];
+        power_sum[half][c] = (power_sum[half][c] + in.cluster_pwr[c]) & 64'hFFFF_FFFF;
       end
-      rail_sum[half] += in.rail_est;
+      total_sum[half] = (total_sum[half] + in.total_pwr) & 64'hFFFF_FFFF;
+      if (sample_count[half] < 'hFFFF) sample_count[half]++;
     end
 
     // Work sums and settle point
@@ -463,7 +678,7 @@ class climb_model;
       if (in_window && work_loaded) begin
         for (int c = 0; c < 8; c++) begin
           delta_work = in.work[c] - work_prev[c];
-          work_sum[half][c] += longint'(delta_work);
+          work_sum[half][c] = (work_sum[half][c] + longint'(delta_work)) & 64'hFFFF_FFFF_FFFF;
         end
       end
       for (int c = 0; c < 8; c++) begin
@@ -472,26 +687,25 @@ class climb_model;
       work_loaded = 1'b1;
 
       if (in.epoch_tick) begin
-        end_half(in);
+        end_half();
         us_in_epoch = 0;
-        settle_done = 1'b0;
       end else begin
         us_in_epoch++;
-        if (!settle_done && !busy && in_pair &&
-            us_in_epoch >= max_int(1, in.cfg.settle_us)) begin
+        if (in_pair && !settle_done && !computing &&
+            us_in_epoch == max_int(1, in.cfg.settle_us)) begin
           settle_point(in);
         end
       end
     end else if (in.epoch_tick) begin
-      end_half(in);
+      end_half();
       us_in_epoch = 0;
-      settle_done = 1'b0;
     end
 
     // Mid tick: the − half
     if (mid_tick && in_pair) begin
-      half      = 1'b1;
-      since_mid = 0;
+      half        = 1'b1;
+      settle_done = 1'b0;
+      since_mid   = 0;
       if (in.commit) begin
         commit_inside = 1'b1;
       end
@@ -502,11 +716,13 @@ class climb_model;
 
     // Pair tick: the pair ends and a computation starts
     if (pair_tick && !computing) begin
-      pair_ended    = in_pair;
-      commit_at_end = in.commit;
-      job_sign      = sign;
-      job_left_out  = left_out;
+      pair_ended        = in_pair;
+      commit_at_end     = in.commit;
+      job_sign          = sign;
+      job_left_out      = left_out;
+      job_rail_bad      = rail_bad;
       job_commit_inside = commit_inside;
+      job_entry         = entry;
       for (int c = 0; c < 8; c++) begin
         job_base[c] = pair_base[c];
         job_up[c]   = up_code[c];
@@ -516,24 +732,28 @@ class climb_model;
           job_power[h][c] = power_sum[h][c];
         end
       end
-      job_rail[0] = rail_sum[0];
-      job_rail[1] = rail_sum[1];
+      for (int h = 0; h < 2; h++) begin
+        job_total_sum[h] = total_sum[h];
+        job_count[h]     = sample_count[h];
+      end
       in_pair     = 1'b0;
       in_window   = 1'b0;
       computing   = 1'b1;
+      waiting     = 1'b0;
       compute_age = 0;
-      write_mask  = 0;
+      end_age     = -1;
     end
   endfunction
 
-  // Values that the window of the ending half still takes at the tick were
-  // added above, so the window closes here
-  function void end_half(climb_inputs in);
+  // The window of the ending half took this tick's values above, so it
+  // closes here. A half with no settle point leaves every cluster out.
+  function void end_half();
     if (in_pair && !settle_done) begin
       halves_without_settle++;
       left_out = 8'hFF;
       skipped  = 8'hFF;
       skip_events++;
+      set_event(EV_SKIP, half, 16'h00FF);
     end
     in_window = 1'b0;
   endfunction
@@ -551,11 +771,24 @@ class climb_model;
     end
     if (out != 0) begin
       skip_events++;
+      set_event(EV_SKIP, half, {out & in.clk_fault, out});
+    end
+    if (!half) begin
+      rail_ref = in.vcode_ack;
+    end else if (in.vcode_ack != rail_ref) begin
+      rail_bad = 1'b1;
     end
     left_out |= out;
     skipped  |= out;
     clear_sums(half);
     in_window = 1'b1;
+  endfunction
+
+  function void set_event(int code, int index, int data);
+    ev_valid = 1'b1;
+    ev_code  = code;
+    ev_index = index;
+    ev_data  = data;
   endfunction
 
   function void start(climb_inputs in);
@@ -567,23 +800,30 @@ class climb_model;
       request[c]   = in.grant[c];
       gt[c]        = 0;
       gp[c]        = 0;
+      cost_code[c] = 0;
+      gain_code[c] = 0;
       step[c]      = k_min;
       last_dir[c]  = DIR_NONE;
       ref_valid[c] = 1'b0;
-      pair_base[c] = in.grant[c];
     end
     lfsr          = (in.cfg.seed == 0) ? 1 : in.cfg.seed;
     sign          = 0;
     discarded     = 0;
     skipped       = 0;
+    parked        = 0;
+    budget_cut    = 1'b0;
+    half_delta    = 1'b0;
+    entry         = 0;
     pair_active   = 1'b0;
     in_pair       = 1'b0;
     computing     = 1'b0;
+    waiting       = 1'b0;
     in_window     = 1'b0;
     settle_done   = 1'b1;
     work_loaded   = 1'b0;
     commit_inside = 1'b0;
     left_out      = 0;
+    set_event(EV_START, in.cfg.mode, in.cfg.seed);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -593,14 +833,18 @@ class climb_model;
     int oc;
     job_cfg = in.cfg.copy();
     oc      = in.oc_active ? in.oc_ceiling : 255;
-    up_gate = in.ceil_active || in.headroom < 0 || in.i_headroom < 0;
     if (in.commit) begin
       commit_at_end = 1'b1;
     end
+    job_least = job_cfg.least_limit();
+    job_total = min_int(in.total_pwr, 65535);
+    hi_fault  = 0;
     for (int c = 0; c < 8; c++) begin
+      if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
       f_hi[c]    = min_int(job_cfg.fmax[c], job_cfg.top);
       ceiling[c] = min_int(min_int(in.limit_ceiling, in.therm_ceiling[c]),
                            min_int(oc, job_cfg.fmax[c]));
+      top_c[c]   = min_int(f_hi[c], ceiling[c]);
     end
   endfunction
 
@@ -622,37 +866,33 @@ class climb_model;
     return 0;
   endfunction
 
-  function void compute(int lambda);
-    climb_pair_record record;
+  // Phase tests, gradients, step rule, step size and per-code terms
+  function void gradients();
+    longint t_u [8];
+    longint t_d [8];
+    longint p_u [8];
+    longint p_d [8];
+    int     f_u [8];
+    int     f_d [8];
     bit [7:0] measured;
-    bit [7:0] flag_halves;
-    bit [7:0] flag_pair;
-    bit       any_flag;
-    longint   t_u   [8];
-    longint   t_d   [8];
-    longint   p_u   [8];
-    longint   p_d   [8];
-    longint   r_u   [8];
-    longint   r_d   [8];
-    int       f_u   [8];
-    int       f_d   [8];
-    int       move;
-    int       k;
-    int       k_min;
-    int       k_max;
-    int       delta;
-    int       theta;
-    bit       effic;
+    bit     all_out;
+    int     k_min;
+    int     k_max;
+    int     delta;
+    int     theta;
+    bit     effic;
+    int     lambda;
 
-    record        = new();
-    record.number = pairs + 1;
-    record.ran    = pair_ended;
-    record.sign   = job_sign;
-    record.lambda = lambda;
-    record.mode   = job_cfg.mode;
+    lambda = job_lambda;
+    record = new();
+    record.number        = pairs + 1;
+    record.ran           = pair_ended;
+    record.sign          = job_sign;
+    record.lambda        = lambda;
+    record.mode          = job_cfg.mode;
     record.commit_inside = job_commit_inside;
-    record.skipped = job_left_out;
-    record.up_gate = up_gate;
+    record.skipped       = job_left_out;
+    record.entry         = job_entry;
 
     k_min = max_int(1, job_cfg.step_min);
     k_max = max_int(k_min, job_cfg.step_max);
@@ -660,38 +900,44 @@ class climb_model;
     theta = job_cfg.phase_thr;
     effic = (job_cfg.mode == 2);
 
+    // Rail and sample conditions leave every cluster out
+    all_out = job_rail_bad || job_count[0] != job_count[1] || job_count[1] == 0;
+
     measured    = 0;
+    kept        = 0;
+    elastic     = 0;
     flag_halves = 0;
     flag_pair   = 0;
     for (int c = 0; c < 8; c++) begin
       next_gt[c]   = gt[c];
       next_gp[c]   = gp[c];
       next_step[c] = step[c];
+      next_dir[c]  = last_dir[c];
+      next_cost[c] = cost_code[c];
+      next_gain[c] = gain_code[c];
+      move[c]      = 0;
       record.base_before[c] = base[c];
-      record.dir_filt[c] = 0;
-      record.dir_raw[c]  = 0;
-      record.up_code[c]   = job_up[c];
-      record.down_code[c] = job_down[c];
+      record.dir_filt[c]    = 0;
+      record.dir_raw[c]     = 0;
+      record.up_code[c]     = job_up[c];
+      record.down_code[c]   = job_down[c];
       if (job_sign[c]) begin
         t_u[c] = job_work[0][c];
         t_d[c] = job_work[1][c];
         p_u[c] = job_power[0][c];
         p_d[c] = job_power[1][c];
-        r_u[c] = job_rail[0];
-        r_d[c] = job_rail[1];
       end else begin
         t_u[c] = job_work[1][c];
         t_d[c] = job_work[0][c];
         p_u[c] = job_power[1][c];
         p_d[c] = job_power[0][c];
-        r_u[c] = job_rail[1];
-        r_d[c] = job_rail[0];
       end
       f_u[c] = job_up[c];
       f_d[c] = job_down[c];
       record.t_up[c]   = t_u[c];
       record.t_down[c] = t_d[c];
-      if (pair_ended && !job_left_out[c] && !job_commit_inside) begin
+      if (pair_ended && !job_left_out[c] && !all_out && f_u[c] - f_d[c] > 0 &&
+          !job_commit_inside) begin
         measured[c] = 1'b1;
       end
     end
@@ -699,175 +945,379 @@ class climb_model;
     // Phase-change tests
     for (int c = 0; c < 8; c++) begin
       longint mean;
-      bit     present_high;
       if (!measured[c]) continue;
       flag_halves[c] = band_flag(t_u[c], t_d[c], f_u[c], f_d[c], theta);
       if (ref_valid[c]) begin
         mean = t_u[c] + t_d[c];
-        present_high = (job_base[c] >= ref_base[c]);
-        if (present_high) begin
+        if (job_base[c] >= ref_base[c]) begin
           flag_pair[c] = band_flag(mean, ref_mean[c], job_base[c], ref_base[c], theta);
         end else begin
           flag_pair[c] = band_flag(ref_mean[c], mean, ref_base[c], job_base[c], theta);
         end
       end
     end
-    any_flag = ((flag_halves | flag_pair) != 0);
+    kept = measured & ~flag_halves & ~flag_pair;
 
-    // Gradients, step rule, step size and base
     for (int c = 0; c < 8; c++) begin
       longint d_t;
       longint d_p;
-      longint d_q;
-      longint p_term;
       int     g_t;
       int     g_p;
       int     dir_f;
       int     dir_r;
+      int     dir;
+      int     k;
+      int     gap;
       bit     use_effic;
+      bit     below;
       longint t_e;
       longint p_e;
       int     n;
       longint a;
       longint z;
+      longint magnitude;
 
-      move = 0;
-      if (measured[c] && !flag_halves[c] && !flag_pair[c]) begin
-        d_t    = t_u[c] - t_d[c];
-        d_p    = p_u[c] - p_d[c];
-        d_q    = (r_u[c] - r_d[c]) - d_p;
-        p_term = any_flag ? d_p : d_p + (d_q >>> job_cfg.rail_shift);
-        g_t    = sat16(d_t >>> job_cfg.t_shift);
-        g_p    = sat16(p_term >>> job_cfg.p_shift);
-        next_gt[c] = gt[c] + int'((longint'(g_t) - longint'(gt[c])) >>> job_cfg.filt_k);
-        next_gp[c] = gp[c] + int'((longint'(g_p) - longint'(gp[c])) >>> job_cfg.filt_k);
-
-        use_effic = 1'b0;
-        t_e       = 0;
-        p_e       = 0;
-        if (effic) begin
-          longint t_pair;
-          longint p_pair;
-          t_pair = (t_u[c] + t_d[c]) >> job_cfg.t_shift;
-          p_pair = (p_u[c] + p_d[c]) >> job_cfg.p_shift;
-          n      = norm_shift(t_pair | p_pair);
-          t_e    = t_pair >> n;
-          p_e    = p_pair >> n;
-          use_effic = !(longint'(lambda) * p_e >= (t_e <<< job_cfg.lambda_shift));
-        end
-        dir_f = direction(next_gt[c], next_gp[c], use_effic, t_e, p_e, lambda);
-        dir_r = direction(g_t, g_p, use_effic, t_e, p_e, lambda);
-
-        // Elastic cluster steps up
-        if (effic) begin
-          bit below;
-          n     = norm_shift(t_u[c] | t_d[c]);
-          a     = t_u[c] >> n;
-          z     = t_d[c] >> n;
-          below = (64 * (a - z) * longint'(f_u[c] + f_d[c]) <
-                   (a + z) * (longint'(job_cfg.kappa) * longint'(f_u[c] - f_d[c])));
-          if (!below) begin
-            dir_f = 1;
-            dir_r = 1;
-          end
-        end
-
-        // Step-up gate
-        if (up_gate && dir_f > 0) dir_f = 0;
-        record.dir_filt[c] = dir_f;
-        record.dir_raw[c]  = dir_r;
-
-        if (dir_f != 0) begin
-          k = step[c];
-          if (last_dir[c] != DIR_NONE && dir_f != last_dir[c]) begin
-            k = k >> 1;
-          end else if (last_dir[c] != DIR_NONE && dir_f == last_dir[c] && dir_r == dir_f) begin
-            k = 2 * k;
-          end
-          k = max_int(k_min, min_int(k, k_max));
-          next_step[c] = k;
-          last_dir[c]  = dir_f;
-          move         = dir_f * k * delta;
-        end
-
-        ref_mean[c]  = t_u[c] + t_d[c];
-        ref_base[c]  = job_base[c];
-        ref_valid[c] = !commit_at_end;
-      end else begin
+      if (!kept[c]) begin
         ref_valid[c] = 1'b0;
+        continue;
       end
-      next_base[c] = max_int(job_cfg.f_lo, min_int(min_int(base[c] + move, f_hi[c]), ceiling[c]));
+      gap = f_u[c] - f_d[c];
+      d_t = t_u[c] - t_d[c];
+      d_p = p_u[c] - p_d[c];
+      g_t = sat16(d_t >>> job_cfg.t_shift);
+      g_p = sat16(d_p >>> job_cfg.p_shift);
+      next_gt[c] = gt[c] + int'((longint'(g_t) - longint'(gt[c])) >>> job_cfg.filt_k);
+      next_gp[c] = gp[c] + int'((longint'(g_p) - longint'(gp[c])) >>> job_cfg.filt_k);
 
-      // A limit, not the step, set the base, so the step history restarts
-      if (next_base[c] < base[c] + move) begin
-        next_step[c] = k_min;
-        last_dir[c]  = DIR_NONE;
-        record.pulled_down[c] = 1'b1;
+      use_effic = 1'b0;
+      t_e       = 0;
+      p_e       = 0;
+      if (effic) begin
+        longint t_pair;
+        longint p_pair;
+        t_pair = (t_u[c] + t_d[c]) >> job_cfg.t_shift;
+        p_pair = (p_u[c] + p_d[c]) >> job_cfg.p_shift;
+        n      = norm_shift(t_pair | p_pair);
+        t_e    = t_pair >> n;
+        p_e    = p_pair >> n;
+        use_effic = !(longint'(lambda) * p_e >= (t_e <<< job_cfg.lambda_shift));
       end
+      dir_f = direction(next_gt[c], next_gp[c], use_effic, t_e, p_e, lambda);
+      dir_r = direction(g_t, g_p, use_effic, t_e, p_e, lambda);
+
+      // Elasticity overrides the rule in both modes
+      n     = norm_shift(t_u[c] | t_d[c]);
+      a     = t_u[c] >> n;
+      z     = t_d[c] >> n;
+      below = (64 * (a - z) * longint'(f_u[c] + f_d[c]) <
+               (a + z) * (longint'(job_cfg.kappa) * longint'(gap)));
+      elastic[c] = !below;
+      if (effic && !below) begin
+        dir_f = 1;
+        dir_r = 1;
+      end
+      if (!effic && below) begin
+        dir_f = -1;
+        dir_r = -1;
+      end
+      record.dir_filt[c] = dir_f;
+      record.dir_raw[c]  = dir_r;
+      dir = (dir_r == dir_f) ? dir_f : 0;
+
+      if (dir != 0) begin
+        k = step[c];
+        if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
+          k = k >> 1;
+        end else if (last_dir[c] == dir) begin
+          k = 2 * k;
+        end
+        k = max_int(k_min, min_int(k, k_max));
+        next_step[c] = k;
+        next_dir[c]  = dir;
+        move[c]      = dir * k * delta;
+      end
+
+      // Per-code terms
+      next_cost[c] = int'((longint'(max_int(g_p, 0)) * recip(gap)) >> 15);
+      magnitude    = (longint'((next_gt[c] < 0) ? -next_gt[c] : next_gt[c]) * recip(gap)) >> 15;
+      next_gain[c] = (next_gt[c] < 0) ? -int'(magnitude) : int'(magnitude);
+
+      ref_mean[c]  = t_u[c] + t_d[c];
+      ref_base[c]  = job_base[c];
+      ref_valid[c] = !commit_at_end;
     end
 
-    next_discarded = job_commit_inside ? 8'hFF : (flag_halves | flag_pair);
-    next_counts    = pair_ended;
-    next_discard   = pair_ended && (job_commit_inside || any_flag);
+    // A limit, not the step, sets the base
+    for (int c = 0; c < 8; c++) begin
+      if (base[c] + move[c] > top_c[c] && base[c] + move[c] > job_cfg.f_lo) begin
+        next_step[c] = k_min;
+        next_dir[c]  = DIR_NONE;
+        record.pulled_down[c] = 1'b1;
+      end
+      cross_limit[c] = 255;
+      target[c]      = target_at(c, 0);
+    end
+    full_entry = entry_of_top(target, hi_fault);
 
     record.measured       = measured;
     record.flagged_halves = flag_halves;
     record.flagged_pair   = flag_pair;
-    for (int c = 0; c < 8; c++) begin
-      record.base_after[c] = next_base[c];
-      record.step[c]       = next_step[c];
-      record.gt[c]         = next_gt[c];
-      record.gp[c]         = next_gp[c];
-    end
-    last_record = record;
+    record.elastic        = elastic;
+    record.target_entry   = full_entry;
+  endfunction
+
+  // Target of a cluster at a budget level
+  function int target_at(int c, int j);
+    int v;
+    if (move[c] <= 0) v = move[c];
+    else if (j < 8) v = move[c] >> j;
+    else v = 0;
+    return max_int(job_cfg.f_lo, min_int(min_int(base[c] + v, top_c[c]), cross_limit[c]));
   endfunction
 
   function void write_cluster(int c);
-    gt[c]   = next_gt[c];
-    gp[c]   = next_gp[c];
-    step[c] = next_step[c];
-    base[c] = next_base[c];
-    write_mask |= (1 << c);
+    gt[c]        = next_gt[c];
+    gp[c]        = next_gp[c];
+    step[c]      = next_step[c];
+    last_dir[c]  = next_dir[c];
+    cost_code[c] = next_cost[c];
+    gain_code[c] = next_gain[c];
   endfunction
 
-  // Counts, status and the new pair at E + 388
-  function void finish_computation();
-    int delta;
-    computing = 1'b0;
-    if (next_counts) begin
-      if (pairs < 'hFFFF) pairs++;
-      discarded = next_discarded;
-      if (next_discard) begin
-        if (discard_count < 'hFFFF) discard_count++;
-        irq_count++;
-        if (job_commit_inside) discard_events++;
-        else phase_events++;
-      end
-      records.push_back(last_record);
+  function void request_estimates();
+    est_req      = 1'b1;
+    est_vcode[0] = job_cfg.entry_vcode(job_entry);
+    if (full_entry > job_entry) begin
+      est_vcode[1] = job_cfg.entry_vcode(full_entry);
+    end else begin
+      est_vcode[1] = job_cfg.entry_vcode((job_entry > 0) ? job_entry - 1 : 0);
+    end
+    waiting = 1'b1;
+  endfunction
+
+  // Crossings and the budget level, once the estimates are in or given up
+  function void decide();
+    longint change;
+    longint rail_change;
+    longint rail_weight;
+    longint gain;
+    longint a_term;
+    longint b_term;
+    longint c_term;
+    bit     crossed_up;
+    bit [7:0] members;
+    int     e;
+    int     n;
+    int     targets [8];
+
+    e = job_entry;
+    n = job_count[1];
+    next_parked = 0;
+    crossed_up  = 1'b0;
+
+    // Predicted rail change and its weight
+    rail_change = 0;
+    rail_weight = 0;
+    if (estimates) begin
+      change      = longint'(est_rail[1]) - longint'(est_rail[0]);
+      if (change < 0) change = -change;
+      rail_change = min_long(65535, (min_long(change, 65535) * n) >> job_cfg.p_shift);
+      rail_weight = (longint'(job_lambda) * rail_change) >> job_cfg.lambda_shift;
+    end else begin
+      absent_estimates++;
     end
 
-    delta = (job_cfg.delta == 0) ? 1 : job_cfg.delta;
+    // Crossing up
+    if (pair_ended && full_entry > e) begin
+      members = 0;
+      gain    = 0;
+      for (int c = 0; c < 8; c++) begin
+        if (target[c] > job_cfg.entry_top(e)) begin
+          members[c] = 1'b1;
+          gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e));
+        end
+      end
+      if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
+                        (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0))) begin
+        crossed_up = 1'b1;
+        crossings_up++;
+      end else begin
+        refusals++;
+        for (int c = 0; c < 8; c++) begin
+          if (members[c]) begin
+            cross_limit[c] = job_cfg.entry_top(e);
+            next_parked[c] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Crossing down, cap-and-climb only
+    if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
+        hi_fault <= job_cfg.entry_top(e - 1) && estimates) begin
+      members = 0;
+      gain    = 0;
+      for (int c = 0; c < 8; c++) begin
+        if (target[c] > job_cfg.entry_top(e - 1)) begin
+          members[c] = 1'b1;
+          gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e - 1));
+        end
+      end
+      if ((members & ~kept) == 0 && rail_weight > gain + job_cfg.dead_band) begin
+        crossings_down++;
+        for (int c = 0; c < 8; c++) begin
+          if (members[c]) cross_limit[c] = job_cfg.entry_top(e - 1);
+        end
+      end
+    end
+
+    // Headroom
+    a_term   = (job_least * n) >> job_cfg.p_shift;
+    b_term   = (job_total * n) >> job_cfg.p_shift;
+    c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
+    headroom = a_term - ((b_term > c_term) ? b_term : c_term);
+
+    // Lowest level that fits
+    level = 8;
+    for (int j = 0; j < 8; j++) begin
+      int     level_entry;
+      longint room;
+      level_cost = 0;
+      for (int c = 0; c < 8; c++) begin
+        targets[c] = target_at(c, j);
+        level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+      end
+      if (level_cost > headroom) continue;
+      level_entry = entry_of_top(targets, hi_fault);
+      if (crossed_up && level_entry > e) begin
+        room = min_long(headroom - level_cost, 65535);
+        if (room * longint'(job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e)) <
+            rail_change * longint'(job_cfg.entry_vcode(level_entry) - job_cfg.entry_vcode(e))) begin
+          continue;
+        end
+      end
+      level = j;
+      break;
+    end
+    level_cost = 0;
+    for (int c = 0; c < 8; c++) begin
+      targets[c] = target_at(c, level);
+      level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+    end
+
+    next_budget_cut = 1'b0;
+    for (int c = 0; c < 8; c++) begin
+      if (level > 0 && target_at(c, 0) > base[c]) next_budget_cut = 1'b1;
+      target[c] = targets[c];
+    end
+    if (next_budget_cut) budget_cuts++;
+
+    record.parked     = next_parked;
+    record.budget_cut = next_budget_cut;
+    record.level      = level;
+    record.headroom   = headroom;
+    record.cost       = level_cost;
+    record.estimates  = estimates;
+    record.est_rail   = est_rail;
+  endfunction
+
+  // Counts, status and the new pair at Z
+  function void finish_computation();
+    int     delta;
+    int     delta_pair;
+    int     k_min;
+    longint plus_cost;
+    longint minus_cost;
+    longint spread;
+
+    computing = 1'b0;
+    k_min     = max_int(1, job_cfg.step_min);
+    delta     = (job_cfg.delta == 0) ? 1 : job_cfg.delta;
+
+    for (int c = 0; c < 8; c++) begin
+      base[c] = target[c];
+      if (next_parked[c]) begin
+        step[c]     = k_min;
+        last_dir[c] = DIR_NONE;
+      end
+    end
+    parked     = next_parked;
+    budget_cut = next_budget_cut;
+
+    if (pair_ended) begin
+      if (pairs < 'hFFFF) pairs++;
+      discarded = job_commit_inside ? 8'hFF : (flag_halves | flag_pair);
+      if (job_commit_inside || (flag_halves | flag_pair) != 0) begin
+        if (discard_count < 'hFFFF) discard_count++;
+        irq_count++;
+        irq = 1'b1;
+        if (job_commit_inside) begin
+          discard_events++;
+          set_event(EV_DISCARD, 0, {job_sign, 8'hFF});
+        end else begin
+          int lowest;
+          lowest = 0;
+          while (!(flag_halves[lowest] || flag_pair[lowest])) lowest++;
+          phase_events++;
+          set_event(EV_PHASE, lowest, {flag_pair, flag_halves});
+        end
+      end
+    end
+
+    // New pair
     for (int n = 0; n < 8; n++) begin
       lfsr = lfsr_step(lfsr);
     end
     sign = lfsr[7:0];
+
+    plus_cost  = 0;
+    minus_cost = 0;
     for (int c = 0; c < 8; c++) begin
-      pair_base[c] = base[c];
-      up_code[c]   = clamp_code(base[c] + delta, c);
-      down_code[c] = clamp_code(base[c] - delta, c);
-      plus_request[c]  = sign[c] ? up_code[c] : down_code[c];
-      minus_request[c] = sign[c] ? down_code[c] : up_code[c];
-      request[c] = plus_request[c];
+      if (sign[c]) plus_cost += cost_code[c];
+      else minus_cost += cost_code[c];
     end
+    spread     = min_long(65535, (plus_cost > minus_cost) ? plus_cost : minus_cost);
+    half_delta = !(spread * delta <= headroom - level_cost);
+    delta_pair = half_delta ? max_int(1, delta >> 1) : delta;
+
+    entry = entry_of_top(base, hi_fault);
+    for (int c = 0; c < 8; c++) begin
+      int high;
+      int low;
+      high = min_int(f_hi[c], job_cfg.entry_top(entry));
+      low  = job_cfg.f_lo;
+      if (base[c] >= job_cfg.entry_low(entry)) begin
+        low = max_int(low, job_cfg.entry_low(entry));
+      end
+      pair_base[c]     = base[c];
+      up_code[c]       = max_int(low, min_int(base[c] + delta_pair, high));
+      down_code[c]     = max_int(low, min_int(base[c] - delta_pair, high));
+      request[c]       = sign[c] ? up_code[c] : down_code[c];
+      minus_request[c] = sign[c] ? down_code[c] : up_code[c];
+    end
+
+    if (pair_ended) begin
+      for (int c = 0; c < 8; c++) begin
+        record.base_after[c] = base[c];
+        record.step[c]       = step[c];
+        record.gt[c]         = gt[c];
+        record.gp[c]         = gp[c];
+      end
+      record.half_delta = half_delta;
+      record.delta_next = delta_pair;
+      records.push_back(record);
+    end
+    last_record = record;
+
+    pair_starts++;
     skipped       = 0;
     left_out      = 0;
+    rail_bad      = 1'b0;
     pair_active   = 1'b1;
     in_pair       = 1'b1;
     half          = 1'b0;
     commit_inside = 1'b0;
     settle_done   = 1'b0;
-    clear_sums(0);
-    clear_sums(1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -890,7 +1340,18 @@ class climb_model;
   endfunction
 
   function bit [31:0] status_word();
-    return {7'h0, pair_active, skipped, discarded, sign};
+    return {parked, skipped, discarded, sign};
+  endfunction
+
+  function bit [31:0] pairs_word();
+    bit [31:0] value;
+    value        = 0;
+    value[15:0]  = pairs[15:0];
+    value[16]    = pair_active;
+    value[17]    = budget_cut;
+    value[18]    = half_delta;
+    value[28:24] = entry[4:0];
+    return value;
   endfunction
 
   function bit [31:0] gradient_word(bit power, int pair_index);

@@ -147,6 +147,8 @@ endtask
 function automatic void clb_sample_inputs();
   int vcode[32];
   int fcode[32];
+  int limit[3];
+  int guard[3];
   clb_in.us_tick     = (u_dut.tick_bus.us_tick === 1'b1);
   clb_in.epoch_tick  = (u_dut.tick_bus.epoch_tick === 1'b1);
   clb_in.pair_phase  = (u_dut.tick_bus.pair_phase === 1'b1);
@@ -174,6 +176,11 @@ function automatic void clb_sample_inputs();
     fcode[i] = int'(u_dut.cfg_bus.vf[RAIL_COMPUTE][i].fcode);
   end
   clb_in.cfg.set_limits(vcode, fcode, int'(u_dut.cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]));
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    limit[w] = int'(u_dut.cfg_bus.limit_cfg.limit[w]);
+    guard[w] = int'(u_dut.cfg_bus.limit_cfg.guard[w]);
+  end
+  clb_in.cfg.set_window_limits(limit, guard);
 
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     clb_in.cfg.fmax[c]       = int'(u_dut.cfg_bus.arb_cfg.fmax[c]);
@@ -182,7 +189,13 @@ function automatic void clb_sample_inputs();
     clb_in.grant[c]          = int'(u_dut.grant_bus.grant[c]);
     clb_in.fcode_ack[c]      = int'(u_dut.dvfs_bus.fcode_ack[c]);
     clb_in.therm_ceiling[c]  = int'(u_dut.therm_bus.ceiling[c]);
+    clb_in.fcode_held[c]     = int'(u_dut.dvfs_bus.fcode_held[c]);
   end
+  clb_in.vcode_ack     = int'(u_dut.dvfs_bus.vcode_ack[RAIL_COMPUTE]);
+  clb_in.total_pwr     = int'(u_dut.limit_bus.total_pwr);
+  clb_in.est_valid     = (u_dut.proxy_bus.est_valid === 1'b1);
+  clb_in.est_rail[0]   = int'(u_dut.proxy_bus.est_rail[0]);
+  clb_in.est_rail[1]   = int'(u_dut.proxy_bus.est_rail[1]);
   clb_in.rail_valid    = (u_dut.proxy_bus.rail_est_valid === 1'b1);
   clb_in.rail_est      = int'(u_dut.proxy_bus.rail_est);
   clb_in.clk_busy      = u_dut.dvfs_bus.clk_busy;
@@ -353,7 +366,7 @@ task automatic clb_check_registers();
   status = clb_model.status_word();
   clb_compare("CLIMB_STATUS", data, status);
   apb_read_ok(ADDR_CLIMB_PAIRS, data);
-  clb_compare("CLIMB_PAIRS", data, clb_model.pairs);
+  clb_compare("CLIMB_PAIRS", data, clb_model.pairs_word());
   apb_read_ok(ADDR_PAIR_DISCARD, data);
   clb_compare("PAIR_DISCARD", data, clb_model.discard_count);
   for (int n = 0; n < 4; n++) begin

@@ -10,7 +10,6 @@ module tb_climb;
 
   localparam real HALF_PERIOD_NS = 1.25;
   localparam int CYCLES_PER_US = 100;
-  localparam int EPOCH_US = 10;
   localparam int PROXY_OFFSET = 30;
   localparam int UNIT_SAFE_FCODE = 16;
 
@@ -99,7 +98,15 @@ module tb_climb;
   bit          safe_value;
   cfg_climb_t  staged_climb;
   cfg_arb_t    staged_arb;
+  cfg_limit_t  staged_limit;
   bit          commit_request;
+  int          epoch_us;
+  bit          est_silent;
+  bit          est_spurious;
+  int          est_latency_min;
+  int          est_latency_max;
+  int          uncore_power;
+  int          rail_lag;
 
   // --------------------------------------------------------------------------
   // Timebase and commit
@@ -122,7 +129,7 @@ module tb_climb;
     end else begin
       next_cycle = (cycle_in_us == CYCLES_PER_US - 1) ? 0 : cycle_in_us + 1;
       tick_next  = (next_cycle == CYCLES_PER_US - 1);
-      epoch_next = tick_next && (us_in_epoch + 1 == EPOCH_US);
+      epoch_next = tick_next && (us_in_epoch + 1 >= epoch_us);
       cycle_in_us         <= next_cycle;
       tick_bus.us_tick    <= tick_next;
       tick_bus.epoch_tick <= epoch_next;
@@ -137,6 +144,7 @@ module tb_climb;
       if (cfg_bus.commit) begin
         cfg_bus.climb_cfg <= staged_climb;
         cfg_bus.arb_cfg   <= staged_arb;
+        cfg_bus.limit_cfg <= staged_limit;
         commit_request = 1'b0;
       end
     end
@@ -206,6 +214,8 @@ module tb_climb;
       proxy_bus.cluster_valid  <= '1;
     end
 
+    limit_bus.total_pwr  <= pwr_t'(((int'(proxy_bus.rail_est) + uncore_power) > PWR_MAX) ?
+                                   PWR_MAX : int'(proxy_bus.rail_est) + uncore_power);
     limit_bus.ceiling    <= fcode_t'(ceiling_value);
     limit_bus.ceil_active <= (ceiling_value != 255);
     limit_bus.lambda     <= lambda_t'(lambda_value);
@@ -220,6 +230,116 @@ module tb_climb;
     dvfs_bus.safe_active <= safe_value;
   end
 
+
+  // --------------------------------------------------------------------------
+  // Held codes, compute rail and rail estimates
+  // --------------------------------------------------------------------------
+  // A cluster in transition counts at the higher of its two codes.
+  int rail_target;
+  int rail_wait;
+  int est_wait;
+  int est_codes [2];
+
+  function automatic int table_entry(input int code);
+    int top;
+    top = -1;
+    for (int i = 0; i < VF_ENTRIES; i++) begin
+      if (int'(cfg_bus.vf[RAIL_COMPUTE][i].vcode) + int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]) <= 255)
+      begin
+        top = i;
+        if (int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) >= code) return i;
+      end
+    end
+    return top;
+  endfunction
+
+  // Rail power at a compute voltage code, from the present acknowledged codes
+  function automatic int rail_estimate(input int vcode);
+    longint sum;
+    longint volts;
+    volts = longint'(vcode);
+    sum   = 400 + (volts * volts) / 16;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sum += (longint'(dvfs_bus.fcode_ack[c]) * weight[c] * volts * volts) >> 14;
+    end
+    return (sum > PWR_MAX) ? PWR_MAX : int'(sum);
+  endfunction
+
+  // Estimates are skewed on request, the higher code answered low, as a
+  // stale proxy may
+  bit est_inverted;
+
+  task automatic answer_estimates();
+    int first;
+    int second;
+    first  = rail_estimate(est_codes[0]);
+    second = rail_estimate(est_codes[1]);
+    if (est_inverted) begin
+      first  = first + $urandom_range(3000);
+      second = (second > 2000) ? second - $urandom_range(2000) : second;
+    end
+    proxy_bus.est_valid   <= 1'b1;
+    proxy_bus.est_rail[0] <= pwr_t'(first);
+    proxy_bus.est_rail[1] <= pwr_t'(second);
+  endtask
+
+  always @(posedge clk) begin
+    int high;
+    int entry;
+    if (!rst_n) begin
+      dvfs_bus.vcode_ack      <= '0;
+      proxy_bus.est_valid     <= 1'b0;
+      proxy_bus.est_rail      <= '0;
+      est_wait                = 0;
+      rail_wait               = 0;
+      rail_target             = 0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        high = int'(dvfs_bus.fcode_ack[c]);
+        if (dvfs_bus.clk_busy[c] && target[c] > high) high = target[c];
+        dvfs_bus.fcode_held[c] <= fcode_t'(high);
+      end
+
+      // The rail follows the highest grant or held code after a lag
+      high = 0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (int'(grant_bus.grant[c]) > high) high = int'(grant_bus.grant[c]);
+        if (int'(dvfs_bus.fcode_held[c]) > high) high = int'(dvfs_bus.fcode_held[c]);
+      end
+      entry = table_entry(high);
+      high  = (entry < 0) ? 255 :
+              int'(cfg_bus.vf[RAIL_COMPUTE][entry].vcode) + int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]);
+      if (high != rail_target) begin
+        rail_target = high;
+        rail_wait   = rail_lag;
+      end
+      if (rail_wait > 0) begin
+        rail_wait--;
+      end else begin
+        dvfs_bus.vcode_ack[RAIL_COMPUTE] <= vcode_t'(rail_target);
+      end
+
+      // Estimates some cycles after the request, none while silent, and
+      // stray answers outside any wait while spurious
+      proxy_bus.est_valid <= 1'b0;
+      if (est_wait > 0) begin
+        est_wait--;
+        if (est_wait == 0) answer_estimates();
+      end
+      if (proxy_bus.est_req && !est_silent) begin
+        est_codes[0] = int'(proxy_bus.est_vcode[0]);
+        est_codes[1] = int'(proxy_bus.est_vcode[1]);
+        est_wait     = est_latency_min + $urandom_range(est_latency_max - est_latency_min);
+        if (est_wait == 0) answer_estimates();
+      end
+      if (est_spurious && est_wait == 0 && $urandom_range(300) == 0) begin
+        proxy_bus.est_valid   <= 1'b1;
+        proxy_bus.est_rail[0] <= pwr_t'($urandom_range(40000));
+        proxy_bus.est_rail[1] <= pwr_t'($urandom_range(40000));
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Reference model and scoreboard
   // --------------------------------------------------------------------------
@@ -230,11 +350,18 @@ module tb_climb;
   int          kind_count [string];
   int          pairs_seen;
   int          irq_seen;
-  bit          event_due;
-  bit [7:0]    event_code;
-  bit [3:0]    event_index;
-  bit [15:0]   event_data;
   event        pair_done;
+  bit       entry_due;
+  bit       after_pair_tick;
+  bit       entry_armed;
+  bit [7:0] entry_fault;
+  int       entry_held [NUM_CLUSTERS];
+  int       entry_index;
+  int       entry_top;
+  int       entry_low;
+  bit [7:0] entry_inside;
+  int       entry_checks;
+  int       entry_failures;
 
   task automatic mismatch(input string what, input longint seen, input longint expected);
     mismatches++;
@@ -254,6 +381,8 @@ module tb_climb;
   function automatic void sample_inputs();
     int vcode [32];
     int fcode [32];
+    int limit [3];
+    int guard [3];
     inputs.us_tick     = tick_bus.us_tick;
     inputs.epoch_tick  = tick_bus.epoch_tick;
     inputs.pair_phase  = tick_bus.pair_phase;
@@ -280,6 +409,11 @@ module tb_climb;
       fcode[i] = int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode);
     end
     inputs.cfg.set_limits(vcode, fcode, int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]));
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      limit[w] = int'(cfg_bus.limit_cfg.limit[w]);
+      guard[w] = int'(cfg_bus.limit_cfg.guard[w]);
+    end
+    inputs.cfg.set_window_limits(limit, guard);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       inputs.cfg.fmax[c]      = int'(cfg_bus.arb_cfg.fmax[c]);
       inputs.work[c]          = work_count[c];
@@ -288,6 +422,14 @@ module tb_climb;
       inputs.fcode_ack[c]     = int'(dvfs_bus.fcode_ack[c]);
       inputs.therm_ceiling[c] = int'(therm_bus.ceiling[c]);
     end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      inputs.fcode_held[c] = int'(dvfs_bus.fcode_held[c]);
+    end
+    inputs.vcode_ack     = int'(dvfs_bus.vcode_ack[RAIL_COMPUTE]);
+    inputs.total_pwr     = int'(limit_bus.total_pwr);
+    inputs.est_valid     = proxy_bus.est_valid;
+    inputs.est_rail[0]   = int'(proxy_bus.est_rail[0]);
+    inputs.est_rail[1]   = int'(proxy_bus.est_rail[1]);
     inputs.rail_valid    = proxy_bus.rail_est_valid;
     inputs.rail_est      = int'(proxy_bus.rail_est);
     inputs.clk_busy      = dvfs_bus.clk_busy;
@@ -314,56 +456,55 @@ module tb_climb;
     compare("discard mask", climb_bus.discard_mask, model.discarded);
     compare("skip mask", climb_bus.skip_mask, model.skipped);
     compare("pair active", climb_bus.pair_active, model.pair_active);
+    compare("parked mask", climb_bus.parked, model.parked);
+    compare("budget cut", climb_bus.budget_cut, model.budget_cut);
+    compare("estimate request", proxy_bus.est_req, model.est_req);
+    if (model.est_req && proxy_bus.est_req) begin
+      compare("estimate code 0", proxy_bus.est_vcode[0], model.est_vcode[0]);
+      compare("estimate code 1", proxy_bus.est_vcode[1], model.est_vcode[1]);
+    end
     compare("pair count", climb_bus.pair_count, model.pairs);
+    compare("half delta", climb_bus.half_delta, model.half_delta);
+    compare("pair entry", climb_bus.entry, model.entry);
     compare("discard count", stat_bus.pair_discard_count, model.discard_count);
     ev = event_bus.ev_climb;
-    if (event_due) begin
-      compare("discard event valid", ev.valid, 1);
-      compare("discard event code", ev.code, event_code);
-      compare("discard event index", ev.index, event_index);
-      compare("discard event data", ev.data, event_data);
-    end else if (ev.valid && (ev.code == EV_PHASE_CHANGE || ev.code == EV_PAIR_DISCARD)) begin
-      mismatch("unexpected discard event", ev.code, 0);
+    compare("event valid", ev.valid, model.ev_valid);
+    if (model.ev_valid) begin
+      compare("event code", ev.code, model.ev_code);
+      compare("event index", ev.index, model.ev_index);
+      compare("event data", ev.data, model.ev_data);
     end
     if (stat_bus.irq_climb[IRQ_PAIR_DISCARD]) irq_seen++;
   endtask
 
-  function automatic void expect_event(input int discards_before);
-    climb_pair_record record;
-    bit [7:0] flagged;
-    event_due = 1'b0;
-    if (model.discard_count == discards_before) return;
-    record    = model.records[$];
-    event_due = 1'b1;
-    if (record.commit_inside) begin
-      event_code  = EV_PAIR_DISCARD;
-      event_index = 4'h0;
-      event_data  = {record.sign, 8'hFF};
-    end else begin
-      flagged     = record.flagged_halves | record.flagged_pair;
-      event_code  = EV_PHASE_CHANGE;
-      event_index = 4'h0;
-      for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
-        if (flagged[c]) event_index = 4'(c);
-      end
-      event_data = {record.flagged_pair, record.flagged_halves};
-    end
-  endfunction
 
   always @(posedge clk) begin
     int pairs_before;
-    int discards_before;
+    int starts_before;
     if (!rst_n) begin
+      entry_due   = 1'b0;
+      entry_armed = 1'b0;
       model.reset();
-      event_due = 1'b0;
       irq_seen  = 0;
     end else begin
       sample_inputs();
       if (check_on) check_outputs();
       pairs_before    = model.pairs;
-      discards_before = model.discard_count;
+      entry_check();
+      starts_before = model.pair_starts;
       model.clock(inputs);
-      expect_event(discards_before);
+      if (model.pair_starts != starts_before) begin
+        entry_due   = 1'b1;
+        entry_armed = 1'b0;
+      end
+
+      // Faulted held codes as the pair tick's next cycle shows them
+      if (after_pair_tick) begin
+        entry_fault = dvfs_bus.clk_fault;
+        for (int c = 0; c < NUM_CLUSTERS; c++) entry_held[c] = int'(dvfs_bus.fcode_held[c]);
+      end
+      after_pair_tick = tick_bus.epoch_tick && !tick_bus.pair_phase;
+      if (!model.running) entry_armed = 1'b0;
       if (model.pairs != pairs_before) begin
         pairs_seen++;
         if ($test$plusargs("TRACE_PAIRS")) begin
@@ -384,6 +525,55 @@ module tb_climb;
     end
   end
 
+
+  // --------------------------------------------------------------------------
+  // Pair entry check
+  // --------------------------------------------------------------------------
+  // Every request of a pair's halves must stay inside the entry of the highest
+  // base and faulted held code, which the check takes from the design's own
+  // base codes at the pair start.
+
+  function automatic int entry_low_of(input int e);
+    int low;
+    low = int'(cfg_bus.vf[RAIL_COMPUTE][0].fcode);
+    if (low == 0) low = 1;
+    for (int i = 0; i < e; i++) begin
+      if (int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) + 1 > low) begin
+        low = int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  task automatic entry_check();
+    int high;
+    if (entry_due) begin
+      entry_due   = 1'b0;
+      entry_armed = 1'b1;
+      high = 0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (int'(climb_bus.base[c]) > high) high = int'(climb_bus.base[c]);
+        if (entry_fault[c] && entry_held[c] > high) high = entry_held[c];
+      end
+      entry_index = table_entry(high);
+      entry_top   = (entry_index < 0) ? 255 : int'(cfg_bus.vf[RAIL_COMPUTE][entry_index].fcode);
+      entry_low   = entry_low_of(entry_index);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        entry_inside[c] = (table_entry(int'(climb_bus.base[c])) == entry_index);
+      end
+    end
+    if (!entry_armed || !check_on) return;
+    entry_checks++;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (int'(climb_bus.request[c]) > entry_top ||
+          (entry_inside[c] && int'(climb_bus.request[c]) < entry_low)) begin
+        entry_failures++;
+        mismatch($sformatf("cluster %0d request outside entry %0d (%0d to %0d)", c, entry_index,
+                           entry_low, entry_top), climb_bus.request[c], entry_top);
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Stimulus helpers
   // --------------------------------------------------------------------------
@@ -391,7 +581,7 @@ module tb_climb;
     cfg_climb_t value;
     value.delta        = 4'd4;
     value.seed         = 16'hACE1;
-    value.settle_us    = 10'd5;
+    value.settle_us    = 10'd10;
     value.t_shift      = 6'd4;
     value.p_shift      = 6'd0;
     value.rail_shift   = 4'd0;
@@ -402,6 +592,14 @@ module tb_climb;
     value.step_min     = 4'd1;
     value.step_max     = 4'd8;
     value.lambda_shift = 4'd8;
+    return value;
+  endfunction
+
+  function automatic cfg_limit_t default_limit();
+    cfg_limit_t value;
+    value       = '0;
+    value.limit = {NUM_WINDOWS{pwr_t'(60000)}};
+    value.guard = {NUM_WINDOWS{16'(600)}};
     return value;
   endfunction
 
@@ -554,7 +752,7 @@ module tb_climb;
     for (int n = 0; n < 12; n++) begin
       int c;
       wait_epoch_kind(1'b0);
-      wait_cycles(($urandom_range(2 * EPOCH_US - 1)) * CYCLES_PER_US + $urandom_range(99));
+      wait_cycles(($urandom_range(2 * epoch_us - 1)) * CYCLES_PER_US + $urandom_range(99));
       c = $urandom_range(7);
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
       wait_pairs(1 + $urandom_range(1));
@@ -719,8 +917,15 @@ module tb_climb;
     if (irq_seen != model.irq_count) begin
       error($sformatf("%0d discard interrupts, model %0d", irq_seen, model.irq_count));
     end
+    if (entry_checks == 0) begin
+      error("the pair entry check never ran");
+    end
     note($sformatf("%0d pairs, %0d discards, %0d settle points, %0d mismatches", pairs_seen,
                    model.discard_count, model.settle_points, mismatches));
+    note($sformatf("%0d entry checks, %0d outside the entry", entry_checks, entry_failures));
+    note($sformatf("%0d crossings up, %0d down, %0d refused, %0d budget cuts, %0d pairs without estimates",
+                   model.crossings_up, model.crossings_down, model.refusals, model.budget_cuts,
+                   model.absent_estimates));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -742,10 +947,17 @@ module tb_climb;
     pairs_seen     = 0;
     irq_seen       = 0;
     check_on       = 1'b0;
-    event_due      = 1'b0;
     commit_request = 1'b0;
     rst_n          = 1'b0;
     lock_min       = 20;
+    epoch_us       = 20;
+    est_silent     = 1'b0;
+    est_spurious   = 1'b0;
+    est_inverted   = 1'b0;
+    est_latency_min = 0;
+    est_latency_max = 240;
+    uncore_power   = 300;
+    rail_lag       = 30;
     lock_max       = 200;
     ceiling_value  = 255;
     oc_value       = 1'b0;
@@ -768,6 +980,8 @@ module tb_climb;
     cfg_bus.fault_clear = 1'b0;
     cfg_bus.climb_cfg   = default_climb();
     cfg_bus.arb_cfg     = default_arb(MODE_FIXED);
+    cfg_bus.limit_cfg   = default_limit();
+    staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
     dvfs_bus.clk_fault  = '0;
