@@ -255,7 +255,11 @@ class climb_pair_record;
   bit       budget_cut;
   bit       half_delta;
   bit       estimates;
+  bit       crossed;
   int       level;
+  int       final_entry;
+  int       hi_fault;
+  bit       rail_out;
   int       delta_next;
   int       entry;
   int       target_entry;
@@ -420,6 +424,9 @@ class climb_model;
   int       crossings_up;
   int       crossings_down;
   int       refusals;
+  int       budget_refusals;
+  int       fault_entries;
+  int       rail_outs;
   int       budget_cuts;
   int       absent_estimates;
   bit       trace;
@@ -494,6 +501,9 @@ class climb_model;
     crossings_up  = 0;
     crossings_down = 0;
     refusals      = 0;
+    budget_refusals = 0;
+    fault_entries = 0;
+    rail_outs     = 0;
     budget_cuts   = 0;
     absent_estimates = 0;
     records.delete();
@@ -902,6 +912,9 @@ class climb_model;
 
     // Rail and sample conditions leave every cluster out
     all_out = job_rail_bad || job_count[0] != job_count[1] || job_count[1] == 0;
+    record.rail_out = pair_ended && job_rail_bad;
+    record.hi_fault = hi_fault;
+    if (pair_ended && job_rail_bad) rail_outs++;
 
     measured    = 0;
     kept        = 0;
@@ -1211,6 +1224,9 @@ class climb_model;
       target[c] = targets[c];
     end
     if (next_budget_cut) budget_cuts++;
+    record.crossed     = crossed_up;
+    record.final_entry = entry_of_top(targets, hi_fault);
+    if (crossed_up && record.final_entry <= e) budget_refusals++;
 
     record.parked     = next_parked;
     record.budget_cut = next_budget_cut;
@@ -1281,6 +1297,12 @@ class climb_model;
     delta_pair = half_delta ? max_int(1, delta >> 1) : delta;
 
     entry = entry_of_top(base, hi_fault);
+    if (hi_fault > 0 && job_cfg.entry_of(hi_fault) == entry) begin
+      int high;
+      high = 0;
+      for (int c = 0; c < 8; c++) high = max_int(high, base[c]);
+      if (job_cfg.entry_of(high) < entry) fault_entries++;
+    end
     for (int c = 0; c < 8; c++) begin
       int high;
       int low;

@@ -258,9 +258,9 @@ module tb_climb;
     longint sum;
     longint volts;
     volts = longint'(vcode);
-    sum   = 400 + (volts * volts) / 16;
+    sum   = 500 + (volts * volts) / 64;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      sum += (longint'(dvfs_bus.fcode_ack[c]) * weight[c] * volts * volts) >> 14;
+      sum += (longint'(dvfs_bus.fcode_ack[c]) * weight[c] * volts * volts) >> 16;
     end
     return (sum > PWR_MAX) ? PWR_MAX : int'(sum);
   endfunction
@@ -332,7 +332,7 @@ module tb_climb;
         est_wait     = est_latency_min + $urandom_range(est_latency_max - est_latency_min);
         if (est_wait == 0) answer_estimates();
       end
-      if (est_spurious && est_wait == 0 && $urandom_range(300) == 0) begin
+      if (est_spurious && est_wait == 0 && !proxy_bus.est_req && $urandom_range(300) == 0) begin
         proxy_bus.est_valid   <= 1'b1;
         proxy_bus.est_rail[0] <= pwr_t'($urandom_range(40000));
         proxy_bus.est_rail[1] <= pwr_t'($urandom_range(40000));
@@ -513,6 +513,11 @@ module tb_climb;
           $display("PAIR %0d flags %02h/%02h skip %02h commit %0b mode %0d lambda %0d",
                    record.number, record.flagged_halves, record.flagged_pair, record.skipped,
                    record.commit_inside, record.mode, record.lambda);
+          $display("  entry %0d>%0d>%0d held %0d est %0b %0d/%0d crossed %0b parked %02h level %0d headroom %0d cost %0d half %0b rail %0b",
+                   record.entry, record.target_entry, record.final_entry, record.hi_fault,
+                   record.estimates, record.est_rail[0], record.est_rail[1], record.crossed,
+                   record.parked, record.level, record.headroom, record.cost, record.half_delta,
+                   record.rail_out);
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
                      c, record.base_before[c], record.base_after[c], record.dir_filt[c],
@@ -819,6 +824,199 @@ module tb_climb;
     end
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Meetings of the rail entry, the estimates and the budget
+  // --------------------------------------------------------------------------
+  task automatic set_limits(input int limit, input int guard);
+    cfg_climb_t climb;
+    climb = cfg_bus.climb_cfg;
+    staged_limit       = default_limit();
+    staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit)}};
+    staged_limit.guard = {NUM_WINDOWS{16'(guard)}};
+    commit(climb, cfg_bus.arb_cfg);
+  endtask
+
+  task automatic set_settle(input int epoch, input int settle);
+    cfg_climb_t climb;
+    epoch_us        = epoch;
+    climb           = cfg_bus.climb_cfg;
+    climb.settle_us = 10'(settle);
+    commit(climb, cfg_bus.arb_cfg);
+  endtask
+
+  task automatic expect_count(input string what, input int seen, input int least);
+    if (seen < least) begin
+      error($sformatf("stimulus missed its case: %0d %s, at least %0d wanted", seen, what, least));
+    end
+  endtask
+
+  function automatic int most_parked();
+    int most;
+    most = 0;
+    foreach (model.records[n]) begin
+      if ($countones(model.records[n].parked) > most) most = $countones(model.records[n].parked);
+    end
+    return most;
+  endfunction
+
+  // Identical compute clusters climb in step, park together at an entry top
+  // when λ refuses the crossing, and move down together on a crossing down
+  task automatic test_tied_top();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(1);
+    ceiling_value = 255;
+    wait_pairs(5);
+    lambda_value = 1000;
+    wait_pairs(10);
+    lambda_value = 2500;
+    wait_pairs(8);
+    lambda_value = 20;
+    wait_pairs(6);
+    expect_count("crossings up", model.crossings_up, 1);
+    expect_count("refused crossings", model.refusals, 1);
+    expect_count("clusters parked in one pair", most_parked(), 2);
+  endtask
+
+  // Limits close above the present power: step-ups halved by the budget,
+  // and crossings that the rule takes but the budget does not
+  task automatic test_budget_refuse();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    set_limits(9000, 600);
+    wait_pairs(2);
+    ceiling_value = 255;
+    wait_pairs(14);
+    uncore_power = 1500;
+    wait_pairs(6);
+    uncore_power = 300;
+    set_limits(11000, 300);
+    wait_pairs(10);
+    expect_count("budget cuts", model.budget_cuts, 2);
+    expect_count("crossings refused for the budget", model.budget_refusals, 1);
+  endtask
+
+  // A cluster held high by a clock fault sets the pair's entry, so the
+  // others climb inside it with no crossing, then it clears
+  task automatic test_fault_entry();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(10);
+    fault_next[5] = 1'b1;
+    ceiling_value = 110;
+    wait_pairs(3);
+    ceiling_value = 255;
+    lambda_value  = 250;
+    wait_pairs(8);
+    lambda_value = 1500;
+    wait_pairs(4);
+    dvfs_bus.clk_fault[5] <= 1'b0;
+    dvfs_bus.clk_busy[5]  <= 1'b0;
+    busy_left[5] = 0;
+    wait_pairs(6);
+    expect_count("pairs whose entry a faulted cluster set", model.fault_entries, 1);
+  endtask
+
+  // Ceiling changes a few cycles around pair ticks, at and below the entry
+  // top, and cuts inside halves that move the rail
+  task automatic test_cross_ceiling();
+    int top;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(6);
+    for (int n = 0; n < 16; n++) begin
+      wait_epoch_kind(1'b1);
+      if (n % 4 == 3) begin
+        wait_cycles($urandom_range(epoch_us * CYCLES_PER_US / 2));
+        top = 0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (int'(grant_bus.grant[c]) > top) top = int'(grant_bus.grant[c]);
+        end
+        ceiling_value = top - 8;
+      end else begin
+        wait_cycles(epoch_us * CYCLES_PER_US - 4 + $urandom_range(6));
+        top = int'(cfg_bus.vf[RAIL_COMPUTE][int'(climb_bus.entry)].fcode);
+        case ($urandom_range(3))
+          0: ceiling_value = top;
+          1: ceiling_value = top - $urandom_range(1, 5);
+          2: ceiling_value = top + $urandom_range(1, 8);
+          default: ceiling_value = 255;
+        endcase
+      end
+      wait_pairs(1);
+      if ($urandom_range(1)) ceiling_value = 255;
+    end
+    ceiling_value = 255;
+    wait_pairs(4);
+    expect_count("crossings up", model.crossings_up, 1);
+    expect_count("pairs left out for the rail", model.rail_outs, 1);
+  endtask
+
+  // Commits inside pairs and at pair ticks, between the two climbing modes
+  task automatic test_mode_in_pair();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    start(MODE_CLIMB);
+    lambda_value = 250;
+    climb = cfg_bus.climb_cfg;
+    arb   = cfg_bus.arb_cfg;
+    wait_pairs(3);
+    for (int n = 0; n < 10; n++) begin
+      arb.mode    = (arb.mode == MODE_CLIMB) ? MODE_EFFIC : MODE_CLIMB;
+      climb.kappa = 8'($urandom_range(2, 12));
+      if (n % 3 == 2) climb.dead_band = 16'($urandom_range(100));
+      wait_epoch_kind(n % 2 == 0);
+      commit(climb, arb);
+      wait_pairs(1 + $urandom_range(1));
+    end
+    expect_count("pairs discarded for a commit inside", model.discard_events, 3);
+  endtask
+
+  // Estimates as a stale proxy may give them: late, skewed or inverted, and
+  // stray answers outside the wait
+  task automatic test_stale_estimates();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    set_settle(30, 22);
+    est_latency_min = 0;
+    est_latency_max = 1500;
+    est_inverted    = 1'b1;
+    est_spurious    = 1'b1;
+    lambda_value    = 20;
+    wait_pairs(8);
+    lambda_value = 200;
+    wait_pairs(6);
+    lambda_value = 900;
+    wait_pairs(6);
+    expect_count("crossings up", model.crossings_up + model.crossings_down, 1);
+  endtask
+
+  // No answer, an answer in the last cycle of the wait and one just after it
+  task automatic test_no_estimates();
+    int choice;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    set_settle(40, 28);
+    lambda_value = 20;
+    for (int n = 0; n < 16; n++) begin
+      choice = $urandom_range(3);
+      est_silent      = (choice == 0);
+      est_latency_min = (choice == 1) ? 2047 : (choice == 2) ? 2048 : 0;
+      est_latency_max = (choice == 1) ? 2047 : (choice == 2) ? 2048 : 300;
+      wait_pairs(1);
+      if (n == 8) lambda_value = 700;
+    end
+    est_silent = 1'b0;
+    expect_count("pairs without estimates", model.absent_estimates, 2);
+  endtask
+
   task automatic test_random();
     cfg_climb_t climb;
     cfg_arb_t   arb;
@@ -827,18 +1025,25 @@ module tb_climb;
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), 4 + $urandom_range(30));
       work_count[c] = $urandom;
     end
+    ceiling_value = 64 + $urandom_range(150);
     start($urandom_range(1) ? MODE_CLIMB : MODE_EFFIC);
-    lambda_value = $urandom_range(8000);
+    lambda_value = $urandom_range(1500);
     climb = default_climb();
     arb   = default_arb(MODE_CLIMB);
     steps = 16 + $urandom_range(8);
+    wait_pairs(1);
+    ceiling_value = 255;
     for (int n = 0; n < steps; n++) begin
       int choice;
-      choice = $urandom_range(9);
+      choice = $urandom_range(12);
       if ($test$plusargs("TRACE_PAIRS")) note($sformatf("random step %0d: choice %0d", n, choice));
       case (choice)
         0: begin
-          lambda_value     = $urandom_range(65535);
+          case ($urandom_range(2))
+            0: lambda_value = $urandom_range(200);
+            1: lambda_value = $urandom_range(1500);
+            default: lambda_value = $urandom_range(65535);
+          endcase
           headroom_value   = int'($urandom_range(4000)) - 1000;
           i_headroom_value = int'($urandom_range(400)) - 100;
         end
@@ -854,6 +1059,8 @@ module tb_climb;
           climb.rail_shift = 4'($urandom_range(4));
           climb.phase_thr = 8'($urandom_range(64));
           climb.kappa     = 8'($urandom_range(80));
+          climb.delta     = 4'($urandom_range(1, 8));
+          climb.step_max  = 4'($urandom_range(1, 8));
           arb.mode        = mode_e'($urandom_range(1, 2));
           if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
           commit(climb, arb);
@@ -878,10 +1085,24 @@ module tb_climb;
           reset_unit();
           check_after_reset();
         end
-        default: begin
+        9: begin
           int c;
           c = $urandom_range(7);
           set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
+        end
+        10: begin
+          staged_limit       = default_limit();
+          staged_limit.limit = {NUM_WINDOWS{pwr_t'(3000 + $urandom_range(30000))}};
+          staged_limit.limit[$urandom_range(2)] = pwr_t'(3000 + $urandom_range(30000));
+          staged_limit.guard = {NUM_WINDOWS{16'($urandom_range(1200))}};
+          commit(climb, arb);
+        end
+        11: uncore_power = $urandom_range(4000);
+        default: begin
+          est_latency_min = $urandom_range(100);
+          est_latency_max = est_latency_min + $urandom_range(300);
+          est_inverted    = $urandom_range(1);
+          est_spurious    = $urandom_range(1);
         end
       endcase
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -906,6 +1127,13 @@ module tb_climb;
       "climb_unit_random":   test_random();
       "climb_unit_commit_at_end": test_commit_at_end();
       "climb_unit_dead_band_edge": test_dead_band_edge();
+      "climb_unit_tied_top":       test_tied_top();
+      "climb_unit_budget_refuse":  test_budget_refuse();
+      "climb_unit_fault_entry":    test_fault_entry();
+      "climb_unit_cross_ceiling":  test_cross_ceiling();
+      "climb_unit_mode_in_pair":   test_mode_in_pair();
+      "climb_unit_stale_estimates": test_stale_estimates();
+      "climb_unit_no_estimates":   test_no_estimates();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
