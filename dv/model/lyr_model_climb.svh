@@ -428,6 +428,7 @@ class climb_model;
   int       fault_entries;
   int       rail_outs;
   int       budget_cuts;
+  int       level_hits   [9];
   int       absent_estimates;
   bit       trace;
 
@@ -505,6 +506,7 @@ class climb_model;
     fault_entries = 0;
     rail_outs     = 0;
     budget_cuts   = 0;
+    for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
     records.delete();
     last_record   = null;
@@ -1223,7 +1225,10 @@ class climb_model;
       if (level > 0 && target_at(c, 0) > base[c]) next_budget_cut = 1'b1;
       target[c] = targets[c];
     end
-    if (next_budget_cut) budget_cuts++;
+    if (next_budget_cut) begin
+      budget_cuts++;
+      level_hits[level]++;
+    end
     record.crossed     = crossed_up;
     record.final_entry = entry_of_top(targets, hi_fault);
     if (crossed_up && record.final_entry <= e) budget_refusals++;

@@ -653,14 +653,20 @@ module tb_climb;
     @(posedge clk);
   endtask
 
-  task automatic start(input mode_e mode);
+  // Tables change only while the controller is disabled
+  task automatic load_table(input bit wide);
     vf_table_t table_value;
+    int        wide_codes [4] = '{64, 120, 180, 250};
     for (int i = 0; i < VF_ENTRIES; i++) begin
       table_value[i].vcode = VCODE_W'(40 + 6 * i);
-      table_value[i].fcode = FCODE_W'(64 + 6 * i);
+      table_value[i].fcode = FCODE_W'(wide ? wide_codes[(i < 4) ? i : 3] : 64 + 6 * i);
     end
     cfg_bus.vf[RAIL_COMPUTE] = table_value;
     cfg_bus.vf[RAIL_UNCORE]  = table_value;
+  endtask
+
+  task automatic start(input mode_e mode);
+    load_table(1'b0);
     cfg_bus.enable           = 1'b1;
     running_value            = 1'b1;
     check_on                 = 1'b1;
@@ -691,6 +697,12 @@ module tb_climb;
     oc_value = 1'b0;
     therm_value[2] = 255;
     wait_pairs(10);
+
+    // A ceiling below the table's lowest code
+    ceiling_value = 40;
+    wait_pairs(4);
+    ceiling_value = 255;
+    wait_pairs(4);
   endtask
 
   task automatic test_effic();
@@ -884,6 +896,7 @@ module tb_climb;
   // Limits close above the present power: step-ups halved by the budget,
   // and crossings that the rule takes but the budget does not
   task automatic test_budget_refuse();
+    cfg_climb_t climb;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
     ceiling_value = 90;
     start(MODE_CLIMB);
@@ -897,7 +910,29 @@ module tb_climb;
     uncore_power = 300;
     set_limits(11000, 300);
     wait_pairs(10);
+
+    // Climbs from low codes toward limits at random distances, so that the
+    // first cut of each climb falls at different levels. Four wide entries
+    // keep the steps inside one entry, so no crossing bounds the level.
+    cfg_bus.enable = 1'b0;
+    wait_cycles(20);
+    load_table(1'b1);
+    cfg_bus.enable = 1'b1;
+    climb          = cfg_bus.climb_cfg;
+    climb.delta    = 4'd3;
+    commit(climb, cfg_bus.arb_cfg);
+    for (int n = 0; n < 8; n++) begin
+      ceiling_value = 80;
+      wait_pairs(2);
+      set_limits(5000 + $urandom_range(9000), 300);
+      ceiling_value = 255;
+      wait_pairs(7);
+    end
+    for (int j = 1; j < 8; j++) begin
+      if (model.level_hits[j] == 0) note($sformatf("budget level %0d never chosen", j));
+    end
     expect_count("budget cuts", model.budget_cuts, 2);
+    expect_count("cuts of one level", model.level_hits[1], 1);
     expect_count("crossings refused for the budget", model.budget_refusals, 1);
   endtask
 
