@@ -1242,6 +1242,33 @@ class climb_model;
     record.est_rail   = est_rail;
   endfunction
 
+  // Throughput that a crossing of the computation in progress weighs against
+  // T_R, so that a test can place the estimates on the decision's edge
+  function bit crossing_gain(output longint gain, output bit up);
+    int e;
+    int edge_code;
+    gain = 0;
+    up   = 1'b0;
+    if (!computing || !waiting || !pair_ended) return 1'b0;
+    e = job_entry;
+    if (full_entry > e) begin
+      up        = 1'b1;
+      edge_code = job_cfg.entry_top(e);
+    end else if (job_cfg.mode == 1 && full_entry == e && e > 0 &&
+                 hi_fault <= job_cfg.entry_top(e - 1)) begin
+      edge_code = job_cfg.entry_top(e - 1);
+      for (int c = 0; c < 8; c++) begin
+        if (target[c] > edge_code && !kept[c]) return 1'b0;
+      end
+    end else begin
+      return 1'b0;
+    end
+    for (int c = 0; c < 8; c++) begin
+      if (target[c] > edge_code) gain += longint'(next_gain[c]) * longint'(target[c] - edge_code);
+    end
+    return 1'b1;
+  endfunction
+
   // Counts, status and the new pair at Z
   function void finish_computation();
     int     delta;

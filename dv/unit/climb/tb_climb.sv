@@ -268,12 +268,32 @@ module tb_climb;
   // Estimates are skewed on request, the higher code answered low, as a
   // stale proxy may
   bit est_inverted;
+  bit est_on_edge;
+  int edge_answers [2][2];
 
   task automatic answer_estimates();
-    int first;
-    int second;
+    int     first;
+    int     second;
+    longint gain;
+    longint weight;
+    bit     up;
+    int     side;
     first  = rail_estimate(est_codes[0]);
     second = rail_estimate(est_codes[1]);
+
+    // On the edge the rail weight T_R equals the crossing's gain less or plus
+    // the dead band, or misses it by one. This needs λ = 2^L, one sample per
+    // window and P_SHIFT 0, so that T_R is the estimates' difference.
+    if (est_on_edge && model.crossing_gain(gain, up)) begin
+      side   = $urandom_range(1);
+      weight = up ? gain - longint'(cfg_bus.climb_cfg.dead_band) - side :
+                    gain + longint'(cfg_bus.climb_cfg.dead_band) + side;
+      if (weight >= 0 && weight <= 20000) begin
+        first  = 30000;
+        second = up ? 30000 + int'(weight) : 30000 - int'(weight);
+        edge_answers[up][side]++;
+      end
+    end
     if (est_inverted) begin
       first  = first + $urandom_range(3000);
       second = (second > 2000) ? second - $urandom_range(2000) : second;
@@ -1052,6 +1072,49 @@ module tb_climb;
     expect_count("pairs without estimates", model.absent_estimates, 2);
   endtask
 
+
+  // Rail weights on the edge of every crossing decision, with the tie
+  // refused up and kept down
+  task automatic test_cross_edge();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    climb              = cfg_bus.climb_cfg;
+    climb.lambda_shift = 4'd8;
+    climb.p_shift      = 6'd0;
+    climb.dead_band    = 16'd3;
+    commit(climb, cfg_bus.arb_cfg);
+    set_settle(20, 19);
+    lambda_value = 256;
+    est_on_edge  = 1'b1;
+    wait_pairs(1);
+    ceiling_value = 255;
+    for (int n = 0; n < 6; n++) begin
+      wait_pairs(5);
+      ceiling_value = 100 + $urandom_range(60);
+      wait_pairs(2);
+      ceiling_value = 255;
+    end
+
+    // Memory-bound clusters above their knee step down as inelastic, with
+    // little gain, so each crossing down rests on the dead band
+    for (int n = 0; n < 2; n++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+      wait_pairs(12);
+      for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 700 + 20 * c, 10 + c);
+      wait_pairs(12);
+    end
+    est_on_edge = 1'b0;
+    note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
+                   edge_answers[1][0], edge_answers[1][1], edge_answers[0][0],
+                   edge_answers[0][1]));
+    expect_count("crossings up on the edge", edge_answers[1][1], 1);
+    expect_count("crossings up tied", edge_answers[1][0], 1);
+    expect_count("crossings down one past the edge", edge_answers[0][1], 1);
+    expect_count("crossings down tied", edge_answers[0][0], 1);
+  endtask
+
   task automatic test_random();
     cfg_climb_t climb;
     cfg_arb_t   arb;
@@ -1169,6 +1232,7 @@ module tb_climb;
       "climb_unit_mode_in_pair":   test_mode_in_pair();
       "climb_unit_stale_estimates": test_stale_estimates();
       "climb_unit_no_estimates":   test_no_estimates();
+      "climb_unit_cross_edge":     test_cross_edge();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1217,6 +1281,8 @@ module tb_climb;
     est_silent     = 1'b0;
     est_spurious   = 1'b0;
     est_inverted   = 1'b0;
+    est_on_edge    = 1'b0;
+    edge_answers   = '{default: 0};
     est_latency_min = 0;
     est_latency_max = 240;
     uncore_power   = 300;
