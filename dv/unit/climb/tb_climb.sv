@@ -10,7 +10,6 @@ module tb_climb;
 
   localparam real HALF_PERIOD_NS = 1.25;
   localparam int CYCLES_PER_US = 100;
-  localparam int PROXY_OFFSET = 30;
   localparam int UNIT_SAFE_FCODE = 16;
 
   // --------------------------------------------------------------------------
@@ -101,6 +100,7 @@ module tb_climb;
   cfg_limit_t  staged_limit;
   bit          commit_request;
   int          epoch_us;
+  int          proxy_offset;
   bit          est_silent;
   bit          est_spurious;
   int          est_latency_min;
@@ -200,7 +200,7 @@ module tb_climb;
 
     proxy_bus.rail_est_valid <= 1'b0;
     proxy_bus.cluster_valid  <= '0;
-    if (cycle_in_us == PROXY_OFFSET) begin
+    if (cycle_in_us == proxy_offset) begin
       sum = 500;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         code = longint'(dvfs_bus.fcode_ack[c]);
@@ -1115,6 +1115,31 @@ module tb_climb;
     expect_count("crossings down tied", edge_answers[0][0], 1);
   endtask
 
+
+  // Proxy samples in the cycle of the µs tick, so in the settle-point and
+  // epoch-tick cycles, and in the cycles just before and after them
+  task automatic test_sample_edges();
+    int offsets [4] = '{98, 97, 99, 0};
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 300;
+    wait_pairs(1);
+    ceiling_value = 255;
+    for (int n = 0; n < 8; n++) begin
+      proxy_offset = offsets[n % 4];
+      wait_pairs(3);
+      if (n == 4) begin
+        cfg_climb_t climb;
+        cfg_arb_t   arb;
+        climb    = cfg_bus.climb_cfg;
+        arb      = cfg_bus.arb_cfg;
+        arb.mode = MODE_EFFIC;
+        commit(climb, arb);
+      end
+    end
+  endtask
+
   task automatic test_random();
     cfg_climb_t climb;
     cfg_arb_t   arb;
@@ -1195,7 +1220,10 @@ module tb_climb;
           staged_limit.guard = {NUM_WINDOWS{16'($urandom_range(1200))}};
           commit(climb, arb);
         end
-        11: uncore_power = $urandom_range(4000);
+        11: begin
+          uncore_power = $urandom_range(4000);
+          proxy_offset = $urandom_range(1) ? 98 : $urandom_range(99);
+        end
         default: begin
           est_latency_min = $urandom_range(100);
           est_latency_max = est_latency_min + $urandom_range(300);
@@ -1233,6 +1261,7 @@ module tb_climb;
       "climb_unit_stale_estimates": test_stale_estimates();
       "climb_unit_no_estimates":   test_no_estimates();
       "climb_unit_cross_edge":     test_cross_edge();
+      "climb_unit_sample_edges":   test_sample_edges();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1278,6 +1307,7 @@ module tb_climb;
     rst_n          = 1'b0;
     lock_min       = 20;
     epoch_us       = 20;
+    proxy_offset   = 30;
     est_silent     = 1'b0;
     est_spurious   = 1'b0;
     est_inverted   = 1'b0;
