@@ -850,7 +850,7 @@ class climb_model;
     end
     job_least = job_cfg.least_limit();
     job_total = min_int(in.total_pwr, 65535);
-    hi_fault  = 0;
+    hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
       f_hi[c]    = min_int(job_cfg.fmax[c], job_cfg.top);
@@ -1110,6 +1110,14 @@ class climb_model;
     waiting = 1'b1;
   endfunction
 
+  // A kept cluster stepping up whose target stays at or below entry e - 1
+  function bit stays_below(int e);
+    for (int c = 0; c < 8; c++) begin
+      if (kept[c] && move[c] > 0 && target[c] <= job_cfg.entry_top(e - 1)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Crossings and the budget level, once the estimates are in or given up
   function void decide();
     longint change;
@@ -1167,9 +1175,11 @@ class climb_model;
       end
     end
 
-    // Crossing down, cap-and-climb only
+    // Crossing down, cap-and-climb only, when the saving can pay for a step
+    // up that stays below the entry and the budget cut steps last time
     if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
-        hi_fault <= job_cfg.entry_top(e - 1) && estimates) begin
+        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut &&
+        stays_below(e)) begin
       members = 0;
       gain    = 0;
       for (int c = 0; c < 8; c++) begin
@@ -1255,7 +1265,7 @@ class climb_model;
       up        = 1'b1;
       edge_code = job_cfg.entry_top(e);
     end else if (job_cfg.mode == 1 && full_entry == e && e > 0 &&
-                 hi_fault <= job_cfg.entry_top(e - 1)) begin
+                 hi_fault <= job_cfg.entry_top(e - 1) && budget_cut && stays_below(e)) begin
       edge_code = job_cfg.entry_top(e - 1);
       for (int c = 0; c < 8; c++) begin
         if (target[c] > edge_code && !kept[c]) return 1'b0;
@@ -1287,6 +1297,8 @@ class climb_model;
       if (next_parked[c]) begin
         step[c]     = k_min;
         last_dir[c] = DIR_NONE;
+      end else if (move[c] > 0 && level > 0) begin
+        step[c] = max_int(k_min, (level < 8) ? step[c] >> level : 0);
       end
     end
     parked     = next_parked;

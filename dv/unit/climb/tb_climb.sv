@@ -285,7 +285,7 @@ module tb_climb;
     // the dead band, or misses it by one. This needs λ = 2^L, one sample per
     // window and P_SHIFT 0, so that T_R is the estimates' difference.
     if (est_on_edge && model.crossing_gain(gain, up)) begin
-      side   = $urandom_range(1);
+      side   = (edge_answers[up][0] + edge_answers[up][1]) % 2;
       weight = up ? gain - longint'(cfg_bus.climb_cfg.dead_band) - side :
                     gain + longint'(cfg_bus.climb_cfg.dead_band) + side;
       if (weight >= 0 && weight <= 20000) begin
@@ -373,6 +373,7 @@ module tb_climb;
   event        pair_done;
   bit       entry_due;
   bit       after_pair_tick;
+  int       entry_floor;
   bit       entry_armed;
   bit [7:0] entry_fault;
   int       entry_held [NUM_CLUSTERS];
@@ -520,6 +521,8 @@ module tb_climb;
 
       // Faulted held codes as the pair tick's next cycle shows them
       if (after_pair_tick) begin
+        entry_floor = entry_low_of(0) + ((cfg_bus.climb_cfg.delta == 0) ? 1 : int'(cfg_bus.climb_cfg.delta));
+        if (entry_floor > 255) entry_floor = 255;
         entry_fault = dvfs_bus.clk_fault;
         for (int c = 0; c < NUM_CLUSTERS; c++) entry_held[c] = int'(dvfs_bus.fcode_held[c]);
       end
@@ -575,7 +578,7 @@ module tb_climb;
     if (entry_due) begin
       entry_due   = 1'b0;
       entry_armed = 1'b1;
-      high = 0;
+      high = entry_floor;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (int'(climb_bus.base[c]) > high) high = int'(climb_bus.base[c]);
         if (entry_fault[c] && entry_held[c] > high) high = entry_held[c];
@@ -895,6 +898,7 @@ module tb_climb;
   // Identical compute clusters climb in step, park together at an entry top
   // when λ refuses the crossing, and move down together on a crossing down
   task automatic test_tied_top();
+    cfg_climb_t climb;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
     ceiling_value = 90;
     start(MODE_CLIMB);
@@ -902,7 +906,10 @@ module tb_climb;
     wait_pairs(1);
     ceiling_value = 255;
     wait_pairs(5);
-    lambda_value = 1000;
+    climb          = cfg_bus.climb_cfg;
+    climb.step_max = 4'd1;
+    commit(climb, cfg_bus.arb_cfg);
+    lambda_value = 600;
     wait_pairs(10);
     lambda_value = 2500;
     wait_pairs(8);
@@ -1038,6 +1045,7 @@ module tb_climb;
   // stray answers outside the wait
   task automatic test_stale_estimates();
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
     start(MODE_CLIMB);
     set_settle(30, 22);
     est_latency_min = 0;
@@ -1045,12 +1053,15 @@ module tb_climb;
     est_inverted    = 1'b1;
     est_spurious    = 1'b1;
     lambda_value    = 20;
+    wait_pairs(1);
+    ceiling_value = 255;
     wait_pairs(8);
+    set_limits(9000, 300);
     lambda_value = 200;
     wait_pairs(6);
     lambda_value = 900;
     wait_pairs(6);
-    expect_count("crossings up", model.crossings_up + model.crossings_down, 1);
+    expect_count("crossings up", model.crossings_up, 1);
   endtask
 
   // No answer, an answer in the last cycle of the wait and one just after it
@@ -1072,6 +1083,11 @@ module tb_climb;
     expect_count("pairs without estimates", model.absent_estimates, 2);
   endtask
 
+
+  // A limit some power units above the present total power
+  function automatic int limit_near(input int margin);
+    return int'(limit_bus.total_pwr) + margin;
+  endfunction
 
   // Rail weights on the edge of every crossing decision, with the tie
   // refused up and kept down
@@ -1097,13 +1113,36 @@ module tb_climb;
       ceiling_value = 255;
     end
 
-    // Memory-bound clusters above their knee step down as inelastic, with
-    // little gain, so each crossing down rests on the dead band
-    for (int n = 0; n < 2; n++) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
-      wait_pairs(12);
-      for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 700 + 20 * c, 10 + c);
-      wait_pairs(12);
+    // Clusters 0 to 3 held at the top of an entry by FMAX, clusters 4 to 7
+    // climbing below the entry under it with their steps cut by the budget,
+    // so that a crossing down of the top four is tested each pair
+    for (int n = 0; n < 3; n++) begin
+      cfg_arb_t   arb;
+      cfg_climb_t climb;
+      int         top_entry;
+      top_entry = 14 + 4 * n;
+      climb     = cfg_bus.climb_cfg;
+      arb       = cfg_bus.arb_cfg;
+      arb.mode  = MODE_FIXED;
+      commit(climb, arb);
+      reset_unit();
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        arb.fmax[c]    = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
+        therm_value[c] = (c < 4) ? 255 : 70;
+      end
+      staged_limit = default_limit();
+      commit(climb, arb);
+      wait_cycles(20);
+      arb.mode    = MODE_CLIMB;
+      est_on_edge = 1'b0;
+      commit(climb, arb);
+      wait_pairs(6);
+      staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit_near(400))}};
+      staged_limit.guard = '0;
+      commit(climb, arb);
+      est_on_edge = 1'b1;
+      for (int c = 0; c < NUM_CLUSTERS; c++) therm_value[c] = 255;
+      wait_pairs(8);
     end
     est_on_edge = 1'b0;
     note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
