@@ -425,6 +425,7 @@ class climb_model;
   int       crossings_down;
   int       refusals;
   int       budget_refusals;
+  int       unused_savings;
   int       fault_entries;
   int       rail_outs;
   int       budget_cuts;
@@ -503,6 +504,7 @@ class climb_model;
     crossings_down = 0;
     refusals      = 0;
     budget_refusals = 0;
+    unused_savings  = 0;
     fault_entries = 0;
     rail_outs     = 0;
     budget_cuts   = 0;
@@ -1173,6 +1175,11 @@ class climb_model;
           end
         end
       end
+    end
+
+    if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
+        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut && !stays_below(e)) begin
+      unused_savings++;
     end
 
     // Crossing down, cap-and-climb only, when the saving can pay for a step

@@ -269,6 +269,7 @@ module tb_climb;
   // stale proxy may
   bit est_inverted;
   bit est_on_edge;
+  int est_stretch;
   int edge_answers [2][2];
 
   task automatic answer_estimates();
@@ -280,6 +281,8 @@ module tb_climb;
     int     side;
     first  = rail_estimate(est_codes[0]);
     second = rail_estimate(est_codes[1]);
+    second = first + (second - first) * est_stretch;
+    if (second < 0) second = 0;
 
     // On the edge the rail weight T_R equals the crossing's gain less or plus
     // the dead band, or misses it by one. This needs λ = 2^L, one sample per
@@ -1093,6 +1096,7 @@ module tb_climb;
   // refused up and kept down
   task automatic test_cross_edge();
     cfg_climb_t climb;
+    int         unused;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
     ceiling_value = 90;
     start(MODE_CLIMB);
@@ -1104,6 +1108,7 @@ module tb_climb;
     set_settle(20, 19);
     lambda_value = 256;
     est_on_edge  = 1'b1;
+    unused       = 0;
     wait_pairs(1);
     ceiling_value = 255;
     for (int n = 0; n < 6; n++) begin
@@ -1140,17 +1145,30 @@ module tb_climb;
       staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit_near(400))}};
       staged_limit.guard = '0;
       commit(climb, arb);
-      est_on_edge = 1'b1;
       for (int c = 0; c < NUM_CLUSTERS; c++) therm_value[c] = 255;
+      for (int k = 0; k < 8 && !model.budget_cut; k++) wait_pairs(1);
+
+      // The lower four turn memory-bound and stop stepping up while the
+      // budget flag is still set, so the saving has no use and no crossing
+      // down is tested, however large the saving
+      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 200, 10 + c);
+      est_stretch = 6;
+      wait_pairs(2);
+      est_stretch = 1;
+      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+      est_on_edge = 1'b1;
       wait_pairs(8);
+      unused += model.unused_savings;
     end
     est_on_edge = 1'b0;
+    note($sformatf("%0d crossings down not tested for want of a use", unused));
     note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
                    edge_answers[1][0], edge_answers[1][1], edge_answers[0][0],
                    edge_answers[0][1]));
     expect_count("crossings up on the edge", edge_answers[1][1], 1);
     expect_count("crossings up tied", edge_answers[1][0], 1);
     expect_count("crossings down one past the edge", edge_answers[0][1], 1);
+    expect_count("crossings down not tested for want of a use", unused, 1);
     expect_count("crossings down tied", edge_answers[0][0], 1);
   endtask
 
@@ -1351,6 +1369,7 @@ module tb_climb;
     est_spurious   = 1'b0;
     est_inverted   = 1'b0;
     est_on_edge    = 1'b0;
+    est_stretch    = 1;
     edge_answers   = '{default: 0};
     est_latency_min = 0;
     est_latency_max = 240;
