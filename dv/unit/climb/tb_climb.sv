@@ -755,8 +755,9 @@ module tb_climb;
       climb.delta     = 4'($urandom_range(6));
       climb.step_min  = 4'($urandom_range(2));
       climb.step_max  = 4'($urandom_range(8));
-      climb.settle_us = 10'($urandom_range(1, 4));
+      climb.settle_us = 10'($urandom_range(0, 4));
       arb.mode        = mode_e'($urandom_range(3));
+      if (n == 3) climb.seed = 16'h0000;
       arb.fmax[$urandom_range(7)] = fcode_t'(100 + $urandom_range(155));
       if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
       commit(climb, arb);
@@ -1197,6 +1198,26 @@ module tb_climb;
     end
   endtask
 
+
+  // LL_GUARD_C raised by a commit while the pair runs at an entry that the
+  // new guard leaves unusable, and lowered again
+  task automatic test_guard_commit();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    climb = cfg_bus.climb_cfg;
+    arb   = cfg_bus.arb_cfg;
+    wait_pairs(3);
+    for (int n = 0; n < 6; n++) begin
+      arb.ll_guard[RAIL_COMPUTE] = 8'((n % 2 == 0) ? 140 : 20);
+      wait_epoch_kind(n % 3 == 0);
+      commit(climb, arb);
+      wait_pairs(3);
+    end
+  endtask
+
   task automatic test_random();
     cfg_climb_t climb;
     cfg_arb_t   arb;
@@ -1319,6 +1340,7 @@ module tb_climb;
       "climb_unit_no_estimates":   test_no_estimates();
       "climb_unit_cross_edge":     test_cross_edge();
       "climb_unit_sample_edges":   test_sample_edges();
+      "climb_unit_guard_commit":   test_guard_commit();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
