@@ -298,7 +298,7 @@ module tb_climb;
       end
     end
     if (est_inverted) begin
-      first  = first + $urandom_range(3000);
+      first  = first + (($urandom_range(3) == 0) ? $urandom_range(60000) : $urandom_range(3000));
       second = (second > 2000) ? second - $urandom_range(2000) : second;
     end
     proxy_bus.est_valid   <= 1'b1;
@@ -1066,6 +1066,7 @@ module tb_climb;
     lambda_value = 900;
     wait_pairs(6);
     expect_count("crossings up", model.crossings_up, 1);
+    expect_count("rail changes at the 16-bit bound", model.saturated_changes, 1);
   endtask
 
   // No answer, an answer in the last cycle of the wait and one just after it
