@@ -824,20 +824,32 @@ module tb_climb;
 
   // Flat memory-bound clusters give a throughput term of exactly 0, so with
   // λ and the dead band at 0 the cap rule's value sits on the band edge,
-  // where the direction is 0 and no base moves (section 14.5.3). A ceiling
-  // first pulls the bases into the range, so no clamp hides a step.
+  // where the direction is 0 and no base moves (section 14.5.3). KAPPA 0
+  // makes every cluster elastic, so the elasticity verdict does not send the
+  // flat clusters down. A ceiling first pulls the bases into the range, so
+  // no clamp hides a step.
   task automatic test_dead_band_edge();
     cfg_climb_t climb;
+    int         moved;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 16 + c);
     start(MODE_CLIMB);
     climb           = default_climb();
     climb.dead_band = 16'd0;
+    climb.kappa     = 8'd0;
     commit(climb, default_arb(MODE_CLIMB));
     lambda_value  = 0;
     ceiling_value = 150;
     wait_pairs(3);
     ceiling_value = 255;
     wait_pairs(8);
+    moved = 0;
+    foreach (model.records[n]) begin
+      if (n < 4) continue;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (model.records[n].base_after[c] != model.records[n].base_before[c]) moved++;
+      end
+    end
+    if (moved != 0) error($sformatf("%0d base moves on the dead-band edge", moved));
   endtask
 
   // Commits that land on the pair tick ending a pair, one field at a time
