@@ -426,6 +426,7 @@ class climb_model;
   int       saturated_changes;
   int       fault_entries;
   int       rail_outs;
+  int       sample_outs;
   int       budget_cuts;
   int       level_hits   [9];
   int       absent_estimates;
@@ -506,6 +507,7 @@ class climb_model;
     saturated_changes = 0;
     fault_entries = 0;
     rail_outs     = 0;
+    sample_outs   = 0;
     budget_cuts   = 0;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
@@ -916,6 +918,7 @@ class climb_model;
     // Rail and sample conditions leave every cluster out
     all_out = job_rail_bad || job_count[0] != job_count[1] || job_count[1] == 0;
     record.rail_out = pair_ended && job_rail_bad;
+    if (pair_ended && !job_rail_bad && job_count[0] != job_count[1]) sample_outs++;
     record.hi_fault = hi_fault;
     if (pair_ended && job_rail_bad) rail_outs++;
 

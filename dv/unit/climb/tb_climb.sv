@@ -101,6 +101,7 @@ module tb_climb;
   bit          commit_request;
   int          epoch_us;
   int          proxy_offset;
+  bit          proxy_drops;
   bit          est_silent;
   bit          est_spurious;
   int          est_latency_min;
@@ -200,7 +201,7 @@ module tb_climb;
 
     proxy_bus.rail_est_valid <= 1'b0;
     proxy_bus.cluster_valid  <= '0;
-    if (cycle_in_us == proxy_offset) begin
+    if (cycle_in_us == proxy_offset && !(proxy_drops && $urandom_range(15) == 0)) begin
       sum = 500;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         code = longint'(dvfs_bus.fcode_ack[c]);
@@ -1199,6 +1200,7 @@ module tb_climb;
     ceiling_value = 255;
     for (int n = 0; n < 8; n++) begin
       proxy_offset = offsets[n % 4];
+      proxy_drops  = (n % 2 == 1);
       wait_pairs(3);
       if (n == 4) begin
         cfg_climb_t climb;
@@ -1209,6 +1211,8 @@ module tb_climb;
         commit(climb, arb);
       end
     end
+    proxy_drops = 1'b0;
+    expect_count("pairs left out for unequal sample counts", model.sample_outs, 1);
   endtask
 
 
@@ -1314,6 +1318,7 @@ module tb_climb;
         11: begin
           uncore_power = $urandom_range(4000);
           proxy_offset = $urandom_range(1) ? 98 : $urandom_range(99);
+          proxy_drops  = $urandom_range(1);
         end
         default: begin
           est_latency_min = $urandom_range(100);
@@ -1374,6 +1379,8 @@ module tb_climb;
     note($sformatf("%0d crossings up, %0d down, %0d refused, %0d budget cuts, %0d pairs without estimates",
                    model.crossings_up, model.crossings_down, model.refusals, model.budget_cuts,
                    model.absent_estimates));
+    note($sformatf("%0d pairs left out for the rail, %0d for unequal sample counts", model.rail_outs,
+                   model.sample_outs));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1400,6 +1407,7 @@ module tb_climb;
     lock_min       = 20;
     epoch_us       = 20;
     proxy_offset   = 30;
+    proxy_drops    = 1'b0;
     est_silent     = 1'b0;
     est_spurious   = 1'b0;
     est_inverted   = 1'b0;
