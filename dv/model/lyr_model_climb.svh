@@ -427,6 +427,7 @@ class climb_model;
   int       fault_entries;
   int       rail_outs;
   int       sample_outs;
+  int       inelastic_refusals;
   int       budget_cuts;
   int       level_hits   [9];
   int       absent_estimates;
@@ -508,6 +509,7 @@ class climb_model;
     fault_entries = 0;
     rail_outs     = 0;
     sample_outs   = 0;
+    inelastic_refusals = 0;
     budget_cuts   = 0;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
@@ -1171,6 +1173,7 @@ class climb_model;
         crossings_up++;
       end else begin
         refusals++;
+        if (estimates && job_cfg.mode == 2) inelastic_refusals++;
         for (int c = 0; c < 8; c++) begin
           if (members[c]) begin
             cross_limit[c] = job_cfg.entry_top(e);

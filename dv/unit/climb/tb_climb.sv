@@ -102,6 +102,7 @@ module tb_climb;
   int          epoch_us;
   int          proxy_offset;
   bit          proxy_drops;
+  int          power_noise;
   bit          est_silent;
   bit          est_spurious;
   int          est_latency_min;
@@ -205,7 +206,7 @@ module tb_climb;
       sum = 500;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         code = longint'(dvfs_bus.fcode_ack[c]);
-        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(3);
+        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(power_noise);
         if (code > PWR_MAX) code = PWR_MAX;
         proxy_bus.cluster_pwr[c] <= pwr_t'(code);
         sum += code;
@@ -739,6 +740,16 @@ module tb_climb;
     wait_pairs(24);
     lambda_value = 60000;
     wait_pairs(8);
+
+    // Clusters whose power is noise alone and whose throughput is flat are
+    // inelastic, yet step up whenever their power term comes out negative.
+    // Their crossings must be refused.
+    lambda_value = 0;
+    power_noise  = 60;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 0);
+    wait_pairs(16);
+    power_noise = 3;
+    expect_count("crossings refused for an inelastic cluster", model.inelastic_refusals, 1);
   endtask
 
   task automatic test_commits();
@@ -1408,6 +1419,7 @@ module tb_climb;
     epoch_us       = 20;
     proxy_offset   = 30;
     proxy_drops    = 1'b0;
+    power_noise    = 3;
     est_silent     = 1'b0;
     est_spurious   = 1'b0;
     est_inverted   = 1'b0;
