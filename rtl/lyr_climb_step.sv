@@ -21,6 +21,7 @@ module lyr_climb_step
 
     // Pair outcome and settings
     input logic       kept,
+    input logic       flagged,
     input logic       effic,
     input logic [3:0] step_min,
     input logic [3:0] step_max,
@@ -117,6 +118,9 @@ module lyr_climb_step
   dir_t dir_raw;
   dir_t dir_filt;
   logic use_cap;
+  logic forced_up;
+  logic forced_up_q;
+  logic cap_down_q;
 
   assign use_cap = !effic || cap_rule;
 
@@ -129,7 +133,9 @@ module lyr_climb_step
       dir_filt = decide(y_filt, eff_band, eff_band_neg);
     end
 
-    // Elasticity overrides the rule in both modes
+    // Elasticity overrides the rule in both modes. A forced step up that the
+    // rule did not give counts as a flip, so the cluster settles at its knee.
+    forced_up = effic && !elastic_low && ((dir_raw != DIR_UP) || (dir_filt != DIR_UP));
     if (effic && !elastic_low) begin
       dir_raw  = DIR_UP;
       dir_filt = DIR_UP;
@@ -143,13 +149,19 @@ module lyr_climb_step
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dir_q_new <= DIR_NONE;
+      dir_q_new   <= DIR_NONE;
+      forced_up_q <= 1'b0;
+      cap_down_q  <= 1'b0;
     end else if (at(grad_state, 22)) begin
-      dir_q_new <= dir_elastic;
+      dir_q_new   <= dir_elastic;
+      forced_up_q <= forced_up;
+      cap_down_q  <= !effic && !elastic_low && (dir_elastic == DIR_DOWN);
     end
   end
 
-  // Slot 23: step size doubles on a repeat, halves on a flip
+  // Slot 23: step size doubles on a repeat, halves on a flip. A cap-rule step
+  // down of an elastic cluster takes the smallest step, because λ lags the
+  // window and a doubling descent overshoots the trough.
   step_t                  step_old;
   dir_t                   dir_old;
   logic  [CLIMB_STEP_W:0] step_cand;
@@ -160,7 +172,9 @@ module lyr_climb_step
   assign moves    = kept && (dir_q_new != DIR_NONE);
 
   always_comb begin
-    if ((dir_old != DIR_NONE) && (dir_q_new != dir_old)) begin
+    if (cap_down_q) begin
+      step_cand = {1'b0, step_min};
+    end else if (forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old))) begin
       step_cand = {1'b0, step_old >> 1};
     end else if (dir_old == dir_q_new) begin
       step_cand = {step_old, 1'b0};
@@ -187,12 +201,25 @@ module lyr_climb_step
     end
   end
 
-  // Slot 26: move in codes
+  // Slot 26: move in codes. Slot 27: in energy-efficiency mode a step down
+  // stops at the cluster's knee floor, the base that its last forced step up
+  // reached, so that the cluster parks above its knee instead of cycling.
+  fcode_t [NUM_CLUSTERS-1:0] floor_q;
+  fcode_t                    floor_room;
+  logic                      en_move;
+
+  assign floor_room = (base_now > floor_q[cl]) ? base_now - floor_q[cl] : '0;
+  assign en_move    = at(grad_state, 26) || at(grad_state, 27);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       move_q <= '0;
-    end else if (at(grad_state, 26)) begin
-      move_q <= product;
+    end else if (en_move) begin
+      if (at(grad_state, 26)) begin
+        move_q <= product;
+      end else if (effic && (move_dir_q == DIR_DOWN) && (move_q > floor_room)) begin
+        move_q <= floor_room;
+      end
     end
   end
 
@@ -236,6 +263,25 @@ module lyr_climb_step
       DIR_DOWN: move_signed = -{1'b0, move_q};
       default:  move_signed = '0;
     endcase
+  end
+
+  // Knee floor: set by a forced step up, cleared by a phase change
+  logic [FCODE_W:0] floor_new;
+
+  assign floor_new = {1'b0, base_now} + {1'b0, move_q};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_q <= '0;
+    end else if (en_state) begin
+      if (start) begin
+        floor_q <= '0;
+      end else if (write_now && flagged) begin
+        floor_q[cl] <= '0;
+      end else if (write_now && kept && forced_up_q) begin
+        floor_q[cl] <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+      end
+    end
   end
 
   assign write_now = at(grad_state, SLOT_WRITE);
