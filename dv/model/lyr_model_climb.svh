@@ -40,14 +40,14 @@ class climb_config;
     step_max     = 8;
     filt_k       = 2;
     rail_shift   = 0;
-    kappa        = 'h04;
+    kappa        = 'h08;
     seed         = 'hACE1;
-    settle_us    = 5;
-    t_shift      = 0;
+    settle_us    = 7;
+    t_shift      = 5;
     p_shift      = 0;
     phase_thr    = 'h10;
-    dead_band    = 0;
-    lambda_shift = 8;
+    dead_band    = 64;
+    lambda_shift = 4;
     for (int c = 0; c < 8; c++) begin
       fmax[c] = 255;
     end
@@ -287,9 +287,9 @@ class climb_model;
   localparam int LAMBDA_AT     = 132;
   localparam int WRITE_FIRST   = 163;
   localparam int WRITE_SPACING = 32;
-  localparam int REQUEST_AT    = 391;
-  localparam int WAIT_FIRST    = 392;
-  localparam int WAIT_LAST     = 2439;
+  localparam int REQUEST_AT    = 392;
+  localparam int WAIT_FIRST    = 393;
+  localparam int WAIT_LAST     = 2440;
   localparam int END_AFTER_W   = 160;
   localparam int DIR_NONE      = 0;
   localparam int EV_DISCARD    = 'h40;
@@ -330,6 +330,7 @@ class climb_model;
   int       last_dir     [8];
   int       cost_code    [8];
   int       gain_code    [8];
+  int       knee_floor   [8];
   bit       ref_valid    [8];
   longint   ref_mean     [8];
   int       ref_base     [8];
@@ -391,6 +392,7 @@ class climb_model;
   bit [7:0] flag_halves;
   bit [7:0] flag_pair;
   int       move         [8];
+  int       step_move    [8];
   int       next_gt      [8];
   int       next_gp      [8];
   int       next_step    [8];
@@ -449,6 +451,7 @@ class climb_model;
       last_dir[c]  = DIR_NONE;
       cost_code[c] = 0;
       gain_code[c] = 0;
+      knee_floor[c] = 0;
       ref_valid[c] = 1'b0;
       ref_mean[c]  = 0;
       ref_base[c]  = 0;
@@ -819,6 +822,7 @@ class climb_model;
       gp[c]        = 0;
       cost_code[c] = 0;
       gain_code[c] = 0;
+      knee_floor[c] = 0;
       step[c]      = k_min;
       last_dir[c]  = DIR_NONE;
       ref_valid[c] = 1'b0;
@@ -937,6 +941,7 @@ class climb_model;
       next_cost[c] = cost_code[c];
       next_gain[c] = gain_code[c];
       move[c]      = 0;
+      step_move[c] = 0;
       record.base_before[c] = base[c];
       record.dir_filt[c]    = 0;
       record.dir_raw[c]     = 0;
@@ -978,6 +983,9 @@ class climb_model;
       end
     end
     kept = measured & ~flag_halves & ~flag_pair;
+    for (int c = 0; c < 8; c++) begin
+      if (flag_halves[c] || flag_pair[c]) knee_floor[c] = 0;
+    end
 
     for (int c = 0; c < 8; c++) begin
       longint d_t;
@@ -991,6 +999,7 @@ class climb_model;
       int     gap;
       bit     use_effic;
       bit     below;
+      bit     forced;
       longint t_e;
       longint p_e;
       int     n;
@@ -1026,13 +1035,15 @@ class climb_model;
       dir_f = direction(next_gt[c], next_gp[c], use_effic, t_e, p_e, lambda);
       dir_r = direction(g_t, g_p, use_effic, t_e, p_e, lambda);
 
-      // Elasticity overrides the rule in both modes
+      // Elasticity overrides the rule in both modes. A step up is forced
+      // when the rule had not given +1 in both evaluations.
       n     = norm_shift(t_u[c] | t_d[c]);
       a     = t_u[c] >> n;
       z     = t_d[c] >> n;
       below = (64 * (a - z) * longint'(f_u[c] + f_d[c]) <
                (a + z) * (longint'(job_cfg.kappa) * longint'(gap)));
       elastic[c] = !below;
+      forced     = effic && !below && !(dir_f == 1 && dir_r == 1);
       if (effic && !below) begin
         dir_f = 1;
         dir_r = 1;
@@ -1047,7 +1058,11 @@ class climb_model;
 
       if (dir != 0) begin
         k = step[c];
-        if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
+        if (!effic && !below && dir == -1) begin
+          k = k_min;
+        end else if (forced) begin
+          k = k >> 1;
+        end else if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
           k = k >> 1;
         end else if (last_dir[c] == dir) begin
           k = 2 * k;
@@ -1055,7 +1070,16 @@ class climb_model;
         k = max_int(k_min, min_int(k, k_max));
         next_step[c] = k;
         next_dir[c]  = dir;
-        move[c]      = dir * k * delta;
+        step_move[c] = dir * k * delta;
+        move[c]      = step_move[c];
+
+        // Knee floor
+        if (forced) begin
+          knee_floor[c] = min_int(255, base[c] + k * delta);
+        end
+        if (effic && dir == -1) begin
+          move[c] = -min_int(k * delta, max_int(0, base[c] - knee_floor[c]));
+        end
       end
 
       // Per-code terms
@@ -1070,7 +1094,7 @@ class climb_model;
 
     // A limit, not the step, sets the base
     for (int c = 0; c < 8; c++) begin
-      if (base[c] + move[c] > top_c[c] && base[c] + move[c] > job_cfg.f_lo) begin
+      if (base[c] + step_move[c] > top_c[c] && base[c] + step_move[c] > job_cfg.f_lo) begin
         next_step[c] = k_min;
         next_dir[c]  = DIR_NONE;
         record.pulled_down[c] = 1'b1;
