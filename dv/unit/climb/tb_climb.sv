@@ -748,6 +748,12 @@ module tb_climb;
     power_noise  = 60;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 0);
     wait_pairs(16);
+
+    // Compute-bound clusters of the same noise power are elastic, and the
+    // rule itself gives them +1 whenever the power term is negative, which
+    // is no forced step up
+    for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 0);
+    wait_pairs(12);
     power_noise = 3;
     expect_count("crossings refused for an inelastic cluster", model.inelastic_refusals, 1);
   endtask
