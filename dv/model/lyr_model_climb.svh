@@ -160,7 +160,7 @@ class climb_config;
   endfunction
 
   function int entry_vcode(int e);
-    return vcode[e] + ll_guard;
+    return (vcode[e] + ll_guard > 255) ? 255 : vcode[e] + ll_guard;
   endfunction
 
   // Lowest window limit less its guard, in 0 to 65535
