@@ -1296,6 +1296,7 @@ module tb_climb;
           climb.kappa     = 8'($urandom_range(80));
           climb.delta     = 4'($urandom_range(1, 8));
           climb.step_max  = 4'($urandom_range(1, 8));
+          if ($urandom_range(3) == 0) arb.ll_guard[RAIL_COMPUTE] = 8'(20 + 40 * $urandom_range(3));
           arb.mode        = mode_e'($urandom_range(1, 2));
           if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
           commit(climb, arb);
