@@ -5,48 +5,26 @@
 // ============================================================================
 // Climber settings
 // ============================================================================
-// The settings follow from the plant and from the optimum table rather than
-// from runs of the design.
-//
-// A pair moves a cluster by 2 delta = 8 codes (0.08 GHz). Over the 5 us
-// window a compute-bound cluster with 1280 ops per cycle then counts
-// 0.08 * 1280 * 1000 * 5 = 512,000 more operations in its up half, so a
-// T_SHIFT of 5 leaves 16,000 counts in 16 bits. The same move changes a
-// cluster's power by about 0.7 W (35 units a sample, 175 over the window),
-// so P_SHIFT stays 0.
-//
-// The cap rule balances where G_T * 2^L = lambda * G_P. With mu the optimum's
-// Lagrange multiplier in ops/ns per W, lambda = 2^L * mu * 1000 * 0.02 W /
-// 2^T_SHIFT = 10 mu for L = 4. The table's multipliers (79 to 144) put it at
-// 790 to 1440, so the limiter's range is set from half to twice the
-// scenario's value and its integration shift is 0, which reaches the middle
-// of the range within two or three epochs at a 2 % overshoot (150 units).
-//
-// The settle interval covers the computation (389 cycles) plus a 2 us relock
-// with margin. DEAD_BAND is 1/64 of a compute-bound G_T, the same fraction as
-// the limiter's guard band. KAPPA 4 (1/16) turns every pair that straddles a
-// memory knee into a step up, because one code of straddle already gives an
-// elasticity of about 1/8, while a pair wholly above the knee (elasticity 0)
-// follows the step rule. The cluster therefore settles with its down half at
-// the knee.
-//
-// The target rows and R6 run with STEP_MAX 2, so a cluster moves at most 8
-// codes a pair. With the reset STEP_MAX of 8 the step doubles to 32 codes
-// during the climb, and the fast window then overshoots the cap by up to
-// 29 %. The range test R7 keeps the reset value, because the climb across the
-// table within 12 pairs needs the doubling.
+// One set of firmware settings serves every climber test. It is chosen from
+// the spread of the chip's clusters and the plant's transition times, never
+// from a scenario's optimum. CLB_STEP_BOUND is the largest STEP_MAX the field
+// holds, which the R13 rows climb with.
 localparam int unsigned CLB_EPOCH_US           = 10;
-localparam int unsigned CLB_SETTLE_US          = 5;
+localparam int unsigned CLB_DELTA              = 4;
+localparam int unsigned CLB_STEP_MIN           = 1;
+localparam int unsigned CLB_STEP_MAX           = 8;
+localparam int unsigned CLB_FILT_K             = 2;
+localparam int unsigned CLB_SETTLE_US          = 7;
 localparam int unsigned CLB_T_SHIFT            = 5;
 localparam int unsigned CLB_P_SHIFT            = 0;
 localparam int unsigned CLB_LAMBDA_POINT       = 4;
-localparam int unsigned CLB_DEAD_BAND          = 200;
-localparam int unsigned CLB_KAPPA              = 4;
-localparam int unsigned CLB_STEP_MAX           = 2;
-localparam int unsigned CLB_RESET_STEP_MAX     = 8;
+localparam int unsigned CLB_DEAD_BAND          = 64;
+localparam int unsigned CLB_KAPPA              = 8;
+localparam int unsigned CLB_LAMBDA_MIN         = 0;
+localparam int unsigned CLB_LAMBDA_MAX         = 4000;
 localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 0;
-localparam real         CLB_WORK_PER_OP        = 1000.0;
-localparam real         CLB_MULTIPLIER         = 100.0;
+localparam int unsigned CLB_GUARD_DIV          = 128;
+localparam int unsigned CLB_STEP_BOUND         = 15;
 localparam int unsigned CLB_OPT_EPOCHS         = 60;
 localparam int unsigned CLB_RANGE_PAIRS        = 12;
 localparam real         CLB_OPT_TARGET         = 97.0;
@@ -54,7 +32,15 @@ localparam real         CLB_CAP_LIMIT          = 2.0;
 localparam real         CLB_SAVING_TARGET      = 15.0;
 localparam real         CLB_LOSS_LIMIT         = 2.0;
 localparam real         CLB_MEMORY_KNEE        = 120.0;
+localparam real         CLB_FAST_TAU_US        = 50.0;
 localparam string       CLB_OPTIMUM_TABLE      = "dv/tests/cases/climb_optimum.tsv";
+
+// Climber status fields of the specification
+localparam int unsigned CLB_PAIRS_BUDGET_CUT   = 17;
+localparam int unsigned CLB_PAIRS_HALF_DELTA   = 18;
+localparam int unsigned CLB_PAIRS_ENTRY_LSB    = 24;
+localparam int unsigned CLB_STATUS_PARKED_LSB  = 24;
+localparam int          CLB_FAULTED_CLUSTER    = 3;
 
 // ============================================================================
 // Reference model and monitor
@@ -394,6 +380,10 @@ endtask
 function automatic climb_config clb_default_config();
   climb_config cfg;
   cfg              = new();
+  cfg.delta        = CLB_DELTA;
+  cfg.step_min     = CLB_STEP_MIN;
+  cfg.step_max     = CLB_STEP_MAX;
+  cfg.filt_k       = CLB_FILT_K;
   cfg.settle_us    = CLB_SETTLE_US;
   cfg.t_shift      = CLB_T_SHIFT;
   cfg.p_shift      = CLB_P_SHIFT;
@@ -417,18 +407,22 @@ task automatic clb_write_mode(input int mode);
   apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(mode));
 endtask
 
-// Fixed mode at start_code under the scenario's limits, then a commit into
-// the climbing mode. The epoch count restarts at that commit.
-// Lambda of the climber's cap rule for a multiplier in ops/ns per W
-function automatic int clb_lambda_of(input real multiplier);
-  return int'(real'(1 << CLB_LAMBDA_POINT) * multiplier * CLB_WORK_PER_OP * PWR_UNIT_W *
-              real'(1 << CLB_P_SHIFT) / real'(1 << CLB_T_SHIFT));
+// Limits of the climber tests: the scenario's caps with the climber's guard
+// band and lambda range
+function automatic void clb_limit_config();
+  pwr_config_from_scenario();
+  for (int w = 0; w < NUM_WINDOWS; w++) begin
+    pwr_cfg.guard[w] = pwr_cfg.limit[w] / CLB_GUARD_DIV;
+  end
+  pwr_cfg.lambda_shift = CLB_LIMIT_LAMBDA_SHIFT;
+  pwr_cfg.lambda_min   = CLB_LAMBDA_MIN;
+  pwr_cfg.lambda_max   = CLB_LAMBDA_MAX;
 endfunction
 
-real clb_multiplier = CLB_MULTIPLIER;
-
+// Fixed mode at start_code under the scenario's limits, then a commit into
+// the climbing mode. The epoch count restarts at that commit.
 task automatic clb_setup(input string scenario, input int mode, input int start_code,
-                         input bit checks = 1'b1, input int step_max = CLB_RESET_STEP_MAX);
+                         input bit checks = 1'b1, input int step_max = CLB_STEP_MAX);
   load_scenario(scenario);
   set_max_cycles(longint'(u_plant.scenario_real("run_us", 3000.0)) * CYCLES_PER_US);
   pwr_align_samples();
@@ -462,14 +456,7 @@ task automatic clb_setup(input string scenario, input int mode, input int start_
   end
   prx_write_config(prx_cfg);
 
-  pwr_config_from_scenario();
-  pwr_cfg.lambda_shift = CLB_LIMIT_LAMBDA_SHIFT;
-  pwr_cfg.lambda_min   = clb_lambda_of(clb_multiplier) / 2;
-  pwr_cfg.lambda_max   = 2 * clb_lambda_of(clb_multiplier);
-  // Without a cap the optimum is the top, so nothing may hold lambda up
-  if (mode != MODE_CLIMB || u_plant.scenario_real("cap_w", -1.0) < 0.0) begin
-    pwr_cfg.lambda_min = 0;
-  end
+  clb_limit_config();
   pwr_commit(pwr_cfg);
 
   pwr_monitor_on = 1'b1;
@@ -517,7 +504,7 @@ typedef struct {
   bit  found;
   real tput;
   real power_w;
-  real multiplier;
+  real fcode [NUM_CLUSTERS];
 } clb_optimum_t;
 
 function automatic bit clb_close(input real a, input real b);
@@ -597,8 +584,11 @@ task automatic clb_read_optimum(output clb_optimum_t result);
       case (header[n])
         "opt_tput":    result.tput = table_value;
         "opt_power_w": result.power_w = table_value;
-        "opt_lambda":  result.multiplier = table_value;
         default: begin
+          if (header[n].len() == 10 && header[n].substr(0, 8) == "opt_fcode") begin
+            result.fcode[header[n].getc(9) - "0"] = table_value;
+            continue;
+          end
           if (header[n].len() >= 4 && header[n].substr(0, 3) == "opt_") begin
             continue;
           end
@@ -722,9 +712,8 @@ task automatic test_climb_optimum(input string suffix, input bit enables = 1'b0)
   load_scenario(scenario);
   clb_read_optimum(optimum);
   if (!optimum.found) return;
-  if (optimum.multiplier > 0.0) clb_multiplier = optimum.multiplier;
 
-  clb_setup(scenario, MODE_CLIMB, PWR_SAFE_FCODE + 16, 1'b1, CLB_STEP_MAX);
+  clb_setup(scenario, MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_worst_pct = -100.0;
   clb_pair_by_epoch(CLB_OPT_EPOCHS, tput, power_w, enables ? CLB_OPT_EPOCHS / 2 : 0);
   worst_pct = clb_worst_pct;
@@ -747,6 +736,35 @@ task automatic test_climb_optimum(input string suffix, input bit enables = 1'b0)
   clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
 endtask
 
+// R13: from the lowest code with the largest step bound the field holds, the
+// budget alone must keep the fast window within 2 % of the cap
+task automatic test_climb_r13_step_bound(input string suffix);
+  clb_optimum_t optimum;
+  real          tput;
+  real          power_w;
+  real          worst_pct;
+  string        scenario;
+
+  scenario = {"dv/tests/cases/climb_", suffix, ".scn"};
+  load_scenario(scenario);
+  clb_read_optimum(optimum);
+  if (!optimum.found) return;
+
+  clb_setup(scenario, MODE_CLIMB, PWR_SAFE_FCODE, 1'b1, CLB_STEP_BOUND);
+  clb_worst_pct = -100.0;
+  clb_pair_by_epoch(CLB_OPT_EPOCHS, tput, power_w);
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  $display("METRIC climb_r13_cap_excess_pct_%s %0.2f %% target %0.0f", suffix, worst_pct,
+           CLB_CAP_LIMIT);
+  note($sformatf("%0.2f%% of the optimum by epoch %0d", 100.0 * tput / optimum.tput,
+                 CLB_OPT_EPOCHS));
+  if (worst_pct > CLB_CAP_LIMIT) begin
+    error($sformatf("%s: fast window %0.2f%% over the cap with STEP_MAX %0d", suffix, worst_pct,
+                    CLB_STEP_BOUND));
+  end
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
+endtask
+
 // ============================================================================
 // Target: energy per operation on memory-bound clusters
 // ============================================================================
@@ -761,37 +779,48 @@ task automatic clb_measure(input int epochs, output real tput, output real joule
   joule_per_op = clb_sum_energy / clb_sum_ops;
 endtask
 
-task automatic clb_effic_run(input string scenario, input int step_max, output real saving_pct,
+// A low start moves the fixed point down after the reference measurement, so
+// that the climber starts from start_code instead of the top
+task automatic clb_effic_run(input string scenario, input int start_code, output real saving_pct,
                              output real loss_pct);
   real fixed_tput;
   real fixed_energy;
   real tput;
   real power_w;
-  real worst_pct;
   int  top;
 
   top = clb_table_top();
-  clb_setup(scenario, MODE_FIXED, top, 1'b1, step_max);
+  clb_setup(scenario, MODE_FIXED, top);
   clb_wait_epochs(6);
   clb_measure(10, fixed_tput, fixed_energy);
+  if (start_code != top) begin
+    apb_write_ok(ADDR_FIXED0, {4{8'(start_code)}});
+    apb_write_ok(ADDR_FIXED1, {4{8'(start_code)}});
+    clb_commit();
+    clb_wait_epochs(4);
+  end
 
   clb_enter_mode(MODE_EFFIC);
   clb_worst_pct = -100.0;
   clb_pair_by_epoch(CLB_OPT_EPOCHS, tput, power_w);
-  worst_pct = clb_worst_pct;
   saving_pct = 100.0 * (1.0 - (power_w / tput) / fixed_energy);
   loss_pct   = 100.0 * (1.0 - tput / fixed_tput);
   note($sformatf("fixed top point %0.1f ops/ns at %0.4f W per op/ns; climber %0.1f ops/ns at %0.1f W",
                  fixed_tput, fixed_energy, tput, power_w));
 endtask
 
-task automatic test_climb_effic_target();
-  real saving_pct;
-  real loss_pct;
-  clb_effic_run("dv/tests/cases/climb_effic.scn", CLB_STEP_MAX, saving_pct, loss_pct);
-  $display("METRIC climb_effic_energy_saving_pct %0.2f %% target %0.0f", saving_pct,
+// R14: the same target from the top point and from a low start
+task automatic test_climb_effic_target(input bit low_start = 1'b0);
+  real   saving_pct;
+  real   loss_pct;
+  string tag;
+  tag = low_start ? "_low" : "";
+  clb_effic_run("dv/tests/cases/climb_effic.scn", low_start ? PWR_SAFE_FCODE + 16 : clb_table_top(),
+                saving_pct, loss_pct);
+  $display("METRIC climb_effic_energy_saving_pct%s %0.2f %% target %0.0f", tag, saving_pct,
            CLB_SAVING_TARGET);
-  $display("METRIC climb_effic_tput_loss_pct %0.2f %% target %0.0f", loss_pct, CLB_LOSS_LIMIT);
+  $display("METRIC climb_effic_tput_loss_pct%s %0.2f %% target %0.0f", tag, loss_pct,
+           CLB_LOSS_LIMIT);
   if (saving_pct < CLB_SAVING_TARGET) begin
     error($sformatf("energy per operation only %0.2f%% below the fixed top point", saving_pct));
   end
@@ -801,22 +830,30 @@ task automatic test_climb_effic_target();
   clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
 endtask
 
-// R6: a memory-bound cluster parks just above its knee, not below it
+// R6: every memory-bound cluster parks with its down half at or above its
+// knee and no more than one smallest step above it
 task automatic test_climb_r6_effic_knee();
   real saving_pct;
   real loss_pct;
   int  knee;
   int  delta;
-  clb_effic_run("dv/tests/cases/climb_r6.scn", CLB_STEP_MAX, saving_pct, loss_pct);
+  int  parked;
+  int  down;
+  clb_effic_run("dv/tests/cases/climb_r6.scn", clb_table_top(), saving_pct, loss_pct);
   note($sformatf("energy saving %0.2f%%, throughput loss %0.2f%%", saving_pct, loss_pct));
-  knee  = int'(CLB_MEMORY_KNEE);
-  delta = clb_cfg.delta;
+  knee   = int'(CLB_MEMORY_KNEE);
+  delta  = clb_cfg.delta;
+  parked = 0;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (clb_model.base[c] - delta < knee - 1 || clb_model.base[c] > knee + 8 * delta) begin
-      error($sformatf("cluster %0d parked at base %0d, knee at code %0d", c, clb_model.base[c],
-                      knee));
+    down = clb_model.base[c] - delta;
+    if (down >= knee && down <= knee + CLB_STEP_MIN * delta) begin
+      parked++;
+    end else begin
+      error($sformatf("cluster %0d parked at base %0d (down half %0d), knee at code %0d", c,
+                      clb_model.base[c], down, knee));
     end
   end
+  $display("METRIC climb_r6_parked_clusters %0d clusters target %0d", parked, NUM_CLUSTERS);
   if (loss_pct > CLB_LOSS_LIMIT) begin
     error($sformatf("throughput %0.2f%% below the fixed top point", loss_pct));
   end
@@ -870,7 +907,7 @@ task automatic test_climb_r1_no_drift();
   // Limiter ceiling
   capped = pwr_cfg.copy();
   capped.limit[WIN_FAST] = pwr_model.total_pwr * 3 / 4;
-  capped.guard[WIN_FAST] = capped.limit[WIN_FAST] / 64;
+  capped.guard[WIN_FAST] = capped.limit[WIN_FAST] / CLB_GUARD_DIV;
   pwr_write_limits(capped);
   pwr_cfg = capped;
   clb_commit();
@@ -932,6 +969,286 @@ task automatic test_climb_r7_range();
     error($sformatf("climb across the range took %0d pairs", pairs_needed));
   end
   clb_finish_checks(CLB_RANGE_PAIRS / 2);
+endtask
+
+// ============================================================================
+// Entries, crossings and faults
+// ============================================================================
+// Entry of a code in the test table, as the arbiter finds it
+function automatic int clb_entry_of(input int code);
+  vf_table_t vf;
+  vf = default_vf_table();
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    if (int'(vf[i].vcode) + PWR_LL_GUARD_C <= 255 && int'(vf[i].fcode) >= code) return i;
+  end
+  return VF_ENTRIES - 1;
+endfunction
+
+function automatic int clb_entry_top(input int entry);
+  vf_table_t vf;
+  vf = default_vf_table();
+  return int'(vf[entry].fcode);
+endfunction
+
+function automatic int clb_highest_base();
+  int highest;
+  highest = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (clb_model.base[c] > highest) highest = clb_model.base[c];
+  end
+  return highest;
+endfunction
+
+// Pair entry and budget flag of the present pair
+task automatic clb_read_pair_state(output int entry, output bit budget_cut, output bit [7:0] parked);
+  logic [31:0] data;
+  apb_read_ok(ADDR_CLIMB_PAIRS, data);
+  entry      = int'(data[CLB_PAIRS_ENTRY_LSB+:5]);
+  budget_cut = data[CLB_PAIRS_BUDGET_CUT];
+  apb_read_ok(ADDR_CLIMB_STATUS, data);
+  parked = data[CLB_STATUS_PARKED_LSB+:8];
+endtask
+
+// Pair ends with the fast window watched
+task automatic clb_watch_pairs(input int count);
+  fork
+    clb_run_pairs(count);
+    forever begin
+      @(pwr_us_done);
+      clb_note_window();
+    end
+  join_any
+  disable fork;
+endtask
+
+// A new fast-window cap, committed at the next epoch tick
+task automatic clb_cut_cap(input real cap_w);
+  power_config cut;
+  cut = pwr_cfg.copy();
+  cut.limit[WIN_FAST] = pwr_units(cap_w);
+  cut.guard[WIN_FAST] = cut.limit[WIN_FAST] / CLB_GUARD_DIV;
+  pwr_write_limits(cut);
+  pwr_model.stage(cut);
+  pwr_cfg = cut;
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+endtask
+
+// Several clusters tied at an entry top: the park scenario's optimum holds
+// all eight at the top of one entry with power to spare, and no crossing may
+// take them past it
+task automatic test_climb_tied_top();
+  clb_optimum_t optimum;
+  int           entry;
+  int           expected_entry;
+  bit           budget_cut;
+  bit [7:0]     parked;
+  bit [7:0]     at_top;
+  real          worst_pct;
+
+  load_scenario("dv/tests/cases/climb_park.scn");
+  clb_read_optimum(optimum);
+  if (!optimum.found) return;
+  expected_entry = clb_entry_of(int'(optimum.fcode[0] + 0.5));
+  clb_setup("dv/tests/cases/climb_park.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  clb_worst_pct = -100.0;
+  clb_watch_pairs(CLB_OPT_EPOCHS / 2 - 4);
+  at_top = 8'hFF;
+  repeat (4) begin
+    clb_watch_pairs(1);
+    clb_read_pair_state(entry, budget_cut, parked);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clb_model.base[c] != clb_entry_top(expected_entry)) at_top[c] = 1'b0;
+    end
+    if (entry != expected_entry) begin
+      error($sformatf("pair entry %0d, the optimum's entry is %0d", entry, expected_entry));
+    end
+  end
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  $display("METRIC climb_tied_top_clusters %0d clusters target %0d", $countones(at_top),
+           NUM_CLUSTERS);
+  $display("METRIC climb_tied_top_cap_excess_pct %0.2f %% target %0.0f", worst_pct,
+           CLB_CAP_LIMIT);
+  if (at_top != 8'hFF) begin
+    error($sformatf("clusters %02h left the top of entry %0d (code %0d)", ~at_top, expected_entry,
+                    clb_entry_top(expected_entry)));
+  end
+  if (worst_pct > CLB_CAP_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the cap", worst_pct));
+  end
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
+endtask
+
+// A crossing refused for the budget: in the high heterogeneous scenario the
+// compute-bound clusters sit at the top of the optimum's entry, and every step
+// into the next entry costs more than the headroom
+task automatic test_climb_crossing_refused();
+  clb_optimum_t optimum;
+  int           expected_entry;
+  int           entry;
+  int           refusals;
+  int           highest;
+  bit           budget_cut;
+  bit [7:0]     parked;
+  real          worst_pct;
+
+  load_scenario("dv/tests/cases/climb_hetero_hi.scn");
+  clb_read_optimum(optimum);
+  if (!optimum.found) return;
+  highest = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(optimum.fcode[c] + 0.5) > highest) highest = int'(optimum.fcode[c] + 0.5);
+  end
+  expected_entry = clb_entry_of(highest);
+  clb_setup("dv/tests/cases/climb_hetero_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  clb_worst_pct = -100.0;
+  clb_watch_pairs(CLB_OPT_EPOCHS / 2 - 8);
+  refusals = 0;
+  repeat (8) begin
+    clb_watch_pairs(1);
+    clb_read_pair_state(entry, budget_cut, parked);
+    if (clb_highest_base() == clb_entry_top(entry) && (budget_cut || parked != 0)) refusals++;
+    if (entry > expected_entry) begin
+      error($sformatf("pair entry %0d above the optimum's entry %0d", entry, expected_entry));
+    end
+  end
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  $display("METRIC climb_crossing_refusals %0d pairs target 1", refusals);
+  if (refusals == 0) begin
+    error("no step across the entry top was refused in 8 pairs at the top of the entry");
+  end
+  if (worst_pct > CLB_CAP_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the cap", worst_pct));
+  end
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
+endtask
+
+// A crossing down after a cap cut: the bases leave the entry they climbed to,
+// and once the limiter has had two fast windows the window stays within 2 %
+// of the new cap
+task automatic test_climb_cap_cut_down(input real cut_w = 180.0);
+  int       entry_before;
+  int       entry;
+  bit       budget_cut;
+  bit [7:0] parked;
+  real      worst_pct;
+
+  clb_setup("dv/tests/cases/climb_compute_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  clb_run_pairs(CLB_OPT_EPOCHS / 2 - 6);
+  clb_read_pair_state(entry_before, budget_cut, parked);
+  clb_cut_cap(cut_w);
+  note($sformatf("cap cut to %0.0f W in pair entry %0d", cut_w, entry_before));
+  wait_us(int'(2.0 * CLB_FAST_TAU_US) + CLB_EPOCH_US);
+  clb_worst_pct = -100.0;
+  clb_watch_pairs(10);
+  clb_read_pair_state(entry, budget_cut, parked);
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  $display("METRIC climb_cap_cut_entry_drop %0d entries target 1", entry_before - entry);
+  $display("METRIC climb_cap_cut_excess_pct %0.2f %% target %0.0f", worst_pct, CLB_CAP_LIMIT);
+  if (entry >= entry_before) begin
+    error($sformatf("pair entry %0d after the cap cut, %0d before", entry, entry_before));
+  end
+  if (clb_highest_base() > clb_entry_top(entry)) begin
+    error($sformatf("base %0d above the top of the pair entry %0d", clb_highest_base(), entry));
+  end
+  if (worst_pct > CLB_CAP_LIMIT) begin
+    error($sformatf("fast window %0.2f%% over the new cap", worst_pct));
+  end
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
+endtask
+
+// A ceiling active at the pair's entry: a cap cut lands inside a pair, so the
+// limiter ceiling is active at the next pair tick. The bases are pulled down
+// to it there and the new pair's entry is the one their highest needs.
+task automatic test_climb_ceiling_at_entry();
+  logic [31:0] data;
+  int          ceiling;
+  int          entry;
+  bit          budget_cut;
+  bit [7:0]    parked;
+  bit          seen;
+
+  clb_setup("dv/tests/cases/climb_compute_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  clb_run_pairs(CLB_OPT_EPOCHS / 2 - 8);
+  @(clb_mid_tick);
+  clb_cut_cap(0.85 * u_plant.scenario_real("cap_w", 240.0));
+  seen = 1'b0;
+  repeat (3) begin
+    @(clb_pair_tick);
+    apb_read_ok(ADDR_CEILING, data);
+    if (data[8] && !seen) begin
+      seen    = 1'b1;
+      ceiling = int'(data[7:0]);
+      clb_run_pairs(1);
+      clb_read_pair_state(entry, budget_cut, parked);
+      note($sformatf("ceiling %0d at the pair tick, highest base %0d, pair entry %0d", ceiling,
+                     clb_highest_base(), entry));
+      if (clb_highest_base() > ceiling) begin
+        error($sformatf("base %0d above the ceiling %0d at the pair end", clb_highest_base(),
+                        ceiling));
+      end
+      if (entry != clb_entry_of(clb_highest_base())) begin
+        error($sformatf("pair entry %0d, the highest base %0d needs entry %0d", entry,
+                        clb_highest_base(), clb_entry_of(clb_highest_base())));
+      end
+    end
+  end
+  $display("METRIC climb_ceiling_at_entry_seen %0d pairs target 1", seen);
+  if (!seen) begin
+    error("the limiter ceiling was not active at a pair tick after the cap cut");
+  end
+  clb_run_pairs(4);
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 8);
+endtask
+
+// R16: a clock timeout during a crossing down. A cap cut takes the bases down
+// an entry while one cluster's clock never acknowledges, so the sequencer
+// holds that cluster at its higher code. The pair entry then follows the held
+// code, and the other seven clusters must keep being measured and stepping.
+task automatic test_climb_r16_fault_down();
+  logic [31:0] irq_status;
+  int          measured_pairs;
+  int          moved;
+  int          first;
+  int          others_before [NUM_CLUSTERS];
+  bit [7:0]    others;
+
+  clb_setup("dv/tests/cases/climb_compute_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  clb_run_pairs(CLB_OPT_EPOCHS / 2 - 10);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
+  clb_block_ack(CLB_FAULTED_CLUSTER);
+  clb_cut_cap(0.8 * u_plant.scenario_real("cap_w", 240.0));
+  clb_run_pairs(2);
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_BIT_CLK_FAULT]) begin
+    error($sformatf("cluster %0d raised no clock fault", CLB_FAULTED_CLUSTER));
+  end
+
+  others = ~(8'h1 << CLB_FAULTED_CLUSTER);
+  for (int c = 0; c < NUM_CLUSTERS; c++) others_before[c] = clb_model.base[c];
+  first = clb_model.records.size();
+  clb_run_pairs(8);
+  measured_pairs = 0;
+  for (int n = first; n < clb_model.records.size(); n++) begin
+    if ((clb_model.records[n].measured & others) == others) measured_pairs++;
+  end
+  moved = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (others[c] && clb_model.base[c] != others_before[c]) moved++;
+  end
+  $display("METRIC climb_r16_measured_pairs %0d pairs target 6", measured_pairs);
+  $display("METRIC climb_r16_moved_clusters %0d clusters target 7", moved);
+  if (measured_pairs < 6) begin
+    error($sformatf("the other seven clusters were all measured in only %0d of 8 pairs",
+                    measured_pairs));
+  end
+  if (moved < 7) begin
+    error($sformatf("only %0d of the other seven clusters stepped in 8 pairs", moved));
+  end
+
+  clb_release_ack(CLB_FAULTED_CLUSTER);
+  apb_write_ok(ADDR_FAULT_CLEAR, 32'h1);
+  clb_run_pairs(2);
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 6);
 endtask
 
 // ============================================================================
@@ -1186,7 +1503,7 @@ task automatic test_climb_random(input int seed);
         stepped = pwr_cfg.copy();
         stepped.limit[WIN_FAST] = int'(real'(pwr_cfg.limit[WIN_FAST]) *
                                        (0.8 + real'($urandom_range(40)) / 100.0));
-        stepped.guard[WIN_FAST] = stepped.limit[WIN_FAST] / 64;
+        stepped.guard[WIN_FAST] = stepped.limit[WIN_FAST] / CLB_GUARD_DIV;
         pwr_write_limits(stepped);
         pwr_model.stage(stepped);
         pwr_cfg = stepped;
@@ -1254,13 +1571,23 @@ task automatic run_climb_test(input string name, output bit found);
     test_climb_optimum(name.substr(10, name.len() - 1));
     return;
   end
+  if (name.len() > 10 && name.substr(0, 9) == "climb_r13_") begin
+    test_climb_r13_step_bound(name.substr(10, name.len() - 1));
+    return;
+  end
   case (name)
     "climb_effic_target":          test_climb_effic_target();
+    "climb_effic_target_low":      test_climb_effic_target(1'b1);
     "climb_r6_effic_knee":         test_climb_r6_effic_knee();
     "climb_enable_fraction":       test_climb_optimum("compute_lo", 1'b1);
     "climb_r1_no_drift":           test_climb_r1_no_drift();
     "climb_r2_steady_keeps_pairs": test_climb_r2_steady_keeps_pairs();
     "climb_r7_range":              test_climb_r7_range();
+    "climb_r16_fault_down":        test_climb_r16_fault_down();
+    "climb_tied_top":              test_climb_tied_top();
+    "climb_crossing_refused":      test_climb_crossing_refused();
+    "climb_cap_cut_down":          test_climb_cap_cut_down();
+    "climb_ceiling_at_entry":      test_climb_ceiling_at_entry();
     "climb_phase_at_mid":          test_climb_phase_change(0);
     "climb_phase_before_mid":      test_climb_phase_change(-1);
     "climb_phase_after_mid":       test_climb_phase_change(1);
