@@ -844,13 +844,14 @@ task automatic test_climb_r6_effic_knee();
   knee   = int'(CLB_MEMORY_KNEE);
   delta  = clb_cfg.delta;
   parked = 0;
+  clb_read_bases();
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    down = clb_model.base[c] - delta;
+    down = clb_base[c] - delta;
     if (down >= knee && down <= knee + CLB_STEP_MIN * delta) begin
       parked++;
     end else begin
       error($sformatf("cluster %0d parked at base %0d (down half %0d), knee at code %0d", c,
-                      clb_model.base[c], down, knee));
+                      clb_base[c], down, knee));
     end
   end
   $display("METRIC climb_r6_parked_clusters %0d clusters target %0d", parked, NUM_CLUSTERS);
@@ -990,11 +991,23 @@ function automatic int clb_entry_top(input int entry);
   return int'(vf[entry].fcode);
 endfunction
 
+// The checks below judge the design's own base codes, read over APB; the
+// scoreboard compares them with the model separately
+int clb_base [NUM_CLUSTERS];
+
+task automatic clb_read_bases();
+  logic [31:0] data;
+  for (int n = 0; n < 2; n++) begin
+    apb_read_ok(word(ADDR_CLIMB_BASE0, n), data);
+    for (int k = 0; k < 4; k++) clb_base[4*n+k] = int'(data[8*k+:8]);
+  end
+endtask
+
 function automatic int clb_highest_base();
   int highest;
   highest = 0;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (clb_model.base[c] > highest) highest = clb_model.base[c];
+    if (clb_base[c] > highest) highest = clb_base[c];
   end
   return highest;
 endfunction
@@ -1007,6 +1020,7 @@ task automatic clb_read_pair_state(output int entry, output bit budget_cut, outp
   budget_cut = data[CLB_PAIRS_BUDGET_CUT];
   apb_read_ok(ADDR_CLIMB_STATUS, data);
   parked = data[CLB_STATUS_PARKED_LSB+:8];
+  clb_read_bases();
 endtask
 
 // Pair ends with the fast window watched
@@ -1048,7 +1062,7 @@ task automatic test_climb_tied_top();
   load_scenario("dv/tests/cases/climb_park.scn");
   clb_read_optimum(optimum);
   if (!optimum.found) return;
-  expected_entry = clb_entry_of(int'(optimum.fcode[0] + 0.5));
+  expected_entry = clb_entry_of(int'(optimum.fcode[0]));
   clb_setup("dv/tests/cases/climb_park.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_worst_pct = -100.0;
   clb_watch_pairs(CLB_OPT_EPOCHS / 2 - 4);
@@ -1057,7 +1071,7 @@ task automatic test_climb_tied_top();
     clb_watch_pairs(1);
     clb_read_pair_state(entry, budget_cut, parked);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (clb_model.base[c] != clb_entry_top(expected_entry)) at_top[c] = 1'b0;
+      if (clb_base[c] != clb_entry_top(expected_entry)) at_top[c] = 1'b0;
     end
     if (entry != expected_entry) begin
       error($sformatf("pair entry %0d, the optimum's entry is %0d", entry, expected_entry));
@@ -1096,7 +1110,7 @@ task automatic test_climb_crossing_refused();
   if (!optimum.found) return;
   highest = 0;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (int'(optimum.fcode[c] + 0.5) > highest) highest = int'(optimum.fcode[c] + 0.5);
+    if (int'(optimum.fcode[c]) > highest) highest = int'(optimum.fcode[c]);
   end
   expected_entry = clb_entry_of(highest);
   clb_setup("dv/tests/cases/climb_hetero_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
@@ -1203,37 +1217,45 @@ endtask
 // R16: a clock timeout during a crossing down. A cap cut takes the bases down
 // an entry while one cluster's clock never acknowledges, so the sequencer
 // holds that cluster at its higher code. The pair entry then follows the held
-// code, and the other seven clusters must keep being measured and stepping.
+// code, and once the limiter ceiling has let go the other seven clusters must
+// keep being measured and stepping.
 task automatic test_climb_r16_fault_down();
   logic [31:0] irq_status;
+  int          entry;
   int          measured_pairs;
   int          moved;
   int          first;
   int          others_before [NUM_CLUSTERS];
+  bit          budget_cut;
+  bit [7:0]    parked;
   bit [7:0]    others;
 
   clb_setup("dv/tests/cases/climb_compute_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_run_pairs(CLB_OPT_EPOCHS / 2 - 10);
   apb_write_ok(ADDR_IRQ_STATUS, 32'hFFFF);
   clb_block_ack(CLB_FAULTED_CLUSTER);
-  clb_cut_cap(0.8 * u_plant.scenario_real("cap_w", 240.0));
-  clb_run_pairs(2);
+  clb_cut_cap(0.85 * u_plant.scenario_real("cap_w", 240.0));
+  clb_run_pairs(4);
   apb_read_ok(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_BIT_CLK_FAULT]) begin
     error($sformatf("cluster %0d raised no clock fault", CLB_FAULTED_CLUSTER));
   end
+  clb_read_pair_state(entry, budget_cut, parked);
+  note($sformatf("pair entry %0d, highest base %0d, faulted cluster's base %0d", entry,
+                 clb_highest_base(), clb_base[CLB_FAULTED_CLUSTER]));
 
   others = ~(8'h1 << CLB_FAULTED_CLUSTER);
-  for (int c = 0; c < NUM_CLUSTERS; c++) others_before[c] = clb_model.base[c];
+  for (int c = 0; c < NUM_CLUSTERS; c++) others_before[c] = clb_base[c];
   first = clb_model.records.size();
   clb_run_pairs(8);
   measured_pairs = 0;
   for (int n = first; n < clb_model.records.size(); n++) begin
     if ((clb_model.records[n].measured & others) == others) measured_pairs++;
   end
+  clb_read_bases();
   moved = 0;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (others[c] && clb_model.base[c] != others_before[c]) moved++;
+    if (others[c] && clb_base[c] != others_before[c]) moved++;
   end
   $display("METRIC climb_r16_measured_pairs %0d pairs target 6", measured_pairs);
   $display("METRIC climb_r16_moved_clusters %0d clusters target 7", moved);
@@ -1248,7 +1270,7 @@ task automatic test_climb_r16_fault_down();
   clb_release_ack(CLB_FAULTED_CLUSTER);
   apb_write_ok(ADDR_FAULT_CLEAR, 32'h1);
   clb_run_pairs(2);
-  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 6);
+  clb_finish_checks(CLB_OPT_EPOCHS / 2 - 4);
 endtask
 
 // ============================================================================
