@@ -2719,7 +2719,7 @@ STEP_MAX            CLIMB_CFG0   8          Moves of 4, 8, 16 and then 32 codes 
 FILT_K              CLIMB_CFG0   2          A filter of four pairs. The agreement rule stops its
                                             lag from carrying a cluster past a knee.
 KAPPA               CLIMB_CFG0   0x08       κ = 1/8. A pair that straddles a knee by one code is
-                                            elastic at δ = 4, so the − half parks at the knee.
+                                            elastic at δ = 4.
 SETTLE_US           CLIMB_CFG1   7          The computation with its rail estimates (about
                                             2.3 µs), a rail raise across six entries (1.8 µs) and
                                             a relock (2 µs) end before the settle point.
