@@ -92,10 +92,9 @@ module lyr_droop_checker
   // --------------------------------------------------------------------------
   // Cycle check
   // --------------------------------------------------------------------------
-  // Pins are read at the falling edge, so every value belongs to the cycle
-  // that the last rising edge started, whichever side of that edge a test
-  // drove it from.
-  always @(negedge clk) begin
+  // Pins are read at the rising edge that ends their cycle, before any flop
+  // moves, because tests drive overrides at the falling edge.
+  always @(posedge clk) begin
     bit below;
     int latency;
 

@@ -157,10 +157,12 @@ task automatic drp_check_deferral();
   end
 endtask
 
-// Pins are read at the falling edge, in the cycle the last rising edge began
+// Pins of cycle k are read at the rising edge that ends it, before any flop
+// moves. Tests drive overrides at the falling edge, and a read there would race
+// them, so that one simulator sees an alert a cycle before another.
 always @(posedge clk) drp_cycle <= current_cycle();
 
-always @(negedge clk) begin
+always @(posedge clk) begin
   int margin [NUM_CLUSTERS];
   if (drp_monitor_on) begin
     if (rst_n !== 1'b1) begin
@@ -480,7 +482,7 @@ task automatic test_droop_hold_boundary();
   drp_write(settings);
   drp_model.stage(settings);
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
-  do @(posedge clk); while (drp_model.staged != null);
+  do @(negedge clk); while (drp_model.staged != null);
   drp_drive(5, DRP_HEALTHY);
   wait_cycles(200);
   drp_finish(200);

@@ -102,7 +102,9 @@ function automatic void thm_resync();
   end
 endfunction
 
-always @(negedge clk) begin
+// Read at the rising edge that ends the cycle, clear of stimulus driven at the
+// falling edge and of tests that poll the model there
+always @(posedge clk) begin
   int codes [NUM_SENSORS];
   int acks  [NUM_CLUSTERS];
   if (thm_monitor_on) begin
