@@ -61,6 +61,8 @@ module tb;
 
   logic [ NUM_SENSORS-1:0][    TEMP_W-1:0]            therm_code;
   logic [ NUM_SENSORS-1:0]                            therm_valid;
+  logic [ NUM_SENSORS-1:0][    TEMP_W-1:0]            plant_therm_code;
+  logic [ NUM_SENSORS-1:0]                            plant_therm_valid;
 
   // ==========================================================================
   // Stimulus overrides
@@ -73,6 +75,8 @@ module tb;
   logic [   NUM_RAILS-1:0]                            reg_ack_block;
   logic [   NUM_RAILS-1:0]                            oc_alert_inject;
   logic [   NUM_RAILS-1:0]                            rail_valid_block;
+  logic [ NUM_SENSORS-1:0]                            therm_inject;
+  logic [ NUM_SENSORS-1:0][    TEMP_W-1:0]            therm_inject_code;
 
   initial begin
     freq_ack_inject  = '0;
@@ -81,12 +85,20 @@ module tb;
     reg_ack_block    = '0;
     oc_alert_inject  = '0;
     rail_valid_block = '0;
+    therm_inject      = '0;
+    therm_inject_code = '0;
   end
 
   assign freq_ack   = (plant_freq_ack & ~freq_ack_block) | freq_ack_inject;
   assign reg_ack    = (plant_reg_ack & ~reg_ack_block) | reg_ack_inject;
   assign oc_alert   = plant_oc_alert | oc_alert_inject;
   assign rail_valid = plant_rail_valid & ~rail_valid_block;
+
+  // An injected sample replaces the plant's in its cycle
+  assign therm_valid = plant_therm_valid | therm_inject;
+  for (genvar s = 0; s < NUM_SENSORS; s++) begin : g_therm_inject
+    assign therm_code[s] = therm_inject[s] ? therm_inject_code[s] : plant_therm_code[s];
+  end
 
   // ==========================================================================
   // DUT
@@ -149,8 +161,8 @@ module tb;
       .reg_vcode         (reg_vcode),
       .reg_slew          (reg_slew),
       .reg_ack           (plant_reg_ack),
-      .therm_code        (therm_code),
-      .therm_valid       (therm_valid),
+      .therm_code        (plant_therm_code),
+      .therm_valid       (plant_therm_valid),
       .emergency_shutdown(emergency_shutdown)
   );
 

@@ -838,6 +838,60 @@ task automatic test_r8_bridge_pins();
   drp_finish(10000);
 endtask
 
+// ----------------------------------------------------------------------------
+// Bridge request on a cluster in droop
+// ----------------------------------------------------------------------------
+// A cut of the power limit makes small urgent decreases. Each cluster that
+// raises a bridge request is sent into droop at once and held there past the
+// acknowledge, so that a later request can also start inside the droop. The
+// bridge level is above the droop level, and the model checks the merge.
+localparam int DRP_BRIDGE_DROOP_CYCLES = 600;
+
+task automatic test_droop_with_bridge();
+  droop_config settings;
+  logic [31:0] total;
+  bit          bridge_last [NUM_CLUSTERS];
+  int          droop_left  [NUM_CLUSTERS];
+  int          meeting_cycles;
+
+  set_max_cycles(8_000_000);
+  drp_start();
+  settings = drp_settings(16, 4, 2, 40, 20, 6, 5);
+  drp_prepare(settings, 200);
+  drp_enable();
+  wait_us(200);
+
+  apb_read_ok(ADDR_TOTAL_PWR, total);
+  apb_write_ok(ADDR_LIMIT0, (total[17:0] * 95) / 100);
+  commit_and_wait();
+
+  foreach (bridge_last[c]) bridge_last[c] = 1'b0;
+  foreach (droop_left[c]) droop_left[c] = 0;
+  meeting_cycles = 0;
+  for (int n = 0; n < 400 * 400; n++) begin
+    @(negedge clk);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (u_dut.droop_bus.bridge_req[c] === 1'b1 && !bridge_last[c] && droop_left[c] == 0) begin
+        drp_code[c]   = 8;
+        droop_left[c] = DRP_BRIDGE_DROOP_CYCLES;
+      end else if (droop_left[c] > 0) begin
+        droop_left[c]--;
+        if (droop_left[c] == 0) drp_code[c] = DRP_HEALTHY;
+      end
+      if (u_dut.droop_bus.bridge_req[c] === 1'b1 && u_dut.droop_bus.droop_active[c] === 1'b1) begin
+        meeting_cycles++;
+      end
+      bridge_last[c] = (u_dut.droop_bus.bridge_req[c] === 1'b1);
+    end
+  end
+  drp_drive_all(DRP_HEALTHY);
+  wait_cycles(2000);
+
+  if (meeting_cycles == 0) error("no bridge request met an active droop");
+  $display("METRIC droop_bridge_meetings %0d cycles target none", meeting_cycles);
+  drp_finish(10000);
+endtask
+
 // Overcurrent, droop and bridge levels meet at the merge
 task automatic test_oc_throttle_merge();
   droop_config settings;
@@ -1079,6 +1133,7 @@ task automatic run_droop_test(input string name, output bit found);
     "oc_throttle_merge":          test_oc_throttle_merge();
     "droop_count_saturate":       test_droop_count_saturate();
     "droop_reset_under_traffic":  test_droop_reset_under_traffic();
+    "droop_with_bridge":          test_droop_with_bridge();
     default: begin
       if ($sscanf(name, "droop_random_%d", seed) == 1) test_droop_random(seed);
       else found = 1'b0;

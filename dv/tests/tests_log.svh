@@ -813,6 +813,48 @@ task automatic test_log_fifo_overflow();
 endtask
 
 // ----------------------------------------------------------------------------
+// Pop of the head meeting the write of an event
+// ----------------------------------------------------------------------------
+// With 0, 1 or 2 entries in the FIFO, a head read of 0xE04 meets an event
+// presented from its setup cycle to two cycles after its request cycle. An
+// event presented in the request cycle T is written in the pop cycle T + 1.
+task automatic test_log_pop_meets_write();
+  logic [31:0] data;
+  int          popped;
+  int          expected;
+
+  set_max_cycles(600_000);
+  log_reset();
+  log_force_events();
+  for (int level = 0; level <= 2; level++) begin
+    for (int delay = 0; delay <= 3; delay++) begin
+      logic [NUM_EVENT_SRC-1:0] batches[$];
+      if (level > 0) begin
+        repeat (level) batches.push_back(8'h01);
+        log_present(batches);
+        wait_cycles(4);
+        batches.delete();
+      end
+      repeat (delay) batches.push_back(8'h00);
+      batches.push_back(8'h01);
+      fork
+        log_read_ok(ADDR_LOG_FIFO_HIGH, data);
+        log_present(batches);
+      join
+      wait_cycles(4);
+      log_drain(popped);
+      expected = (level == 0) ? 1 : level;
+      if (popped != expected) begin
+        error($sformatf("%0d entries and the event %0d cycles after the setup cycle: %0d left, expected %0d",
+                        level, delay, popped, expected));
+      end
+    end
+  end
+  log_release_events();
+  log_finish(40);
+endtask
+
+// ----------------------------------------------------------------------------
 // Reads with wait states under heavy event traffic
 // ----------------------------------------------------------------------------
 task automatic test_log_apb_traffic();
@@ -1078,6 +1120,7 @@ task automatic run_log_test(input string name, output bit found);
     "log_read_timing":      test_log_read_timing();
     "log_reset_traffic":    test_log_reset_traffic();
     "log_window_errors":    test_log_window_errors();
+    "log_pop_meets_write":  test_log_pop_meets_write();
     "log_random_1":         test_log_random();
     default:                found = 1'b0;
   endcase

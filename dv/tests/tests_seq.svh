@@ -1297,6 +1297,84 @@ task automatic test_seq_random(input int seed);
 endtask
 
 // ============================================================================
+// Arbiter table ends
+// ============================================================================
+// Every compute entry has a guarded code above 255, so no entry is usable.
+// Every grant is SAFE.FCODE and the compute target is 255. The check is made
+// while disabled, because the specification does not say what start-up does
+// with no usable entry. A lower guard then makes the entries usable again.
+localparam int SEQ_HIGH_VCODE_BASE = 200;
+localparam int SEQ_HIGH_GUARD_C    = 60;
+
+task automatic test_arb_no_usable_entry();
+  vf_table_t   compute;
+  logic [31:0] value;
+
+  set_max_cycles(4_000_000);
+  compute = default_vf_table();
+  for (int i = 0; i < VF_ENTRIES; i++) compute[i].vcode = VCODE_W'(SEQ_HIGH_VCODE_BASE + i);
+  seq_prepare_tables(compute, default_vf_table(), SEQ_SAFE_FCODE, SEQ_HIGH_GUARD_C);
+  set_safe(fcode_t'(SEQ_SAFE_FCODE), vcode_t'(SEQ_HIGH_VCODE_BASE), vcode_t'(SEQ_SAFE_VCODE_U));
+  seq_cfg.safe_vcode[RAIL_COMPUTE] = SEQ_HIGH_VCODE_BASE;
+  seq_fixed_all(200);
+  wait_cycles(16);
+
+  apb_read_ok(ADDR_GRANT0, value);
+  if (value != {4{8'(SEQ_SAFE_FCODE)}}) error($sformatf("GRANT0 0x%08h", value));
+  apb_read_ok(ADDR_GRANT1, value);
+  if (value != {4{8'(SEQ_SAFE_FCODE)}}) error($sformatf("GRANT1 0x%08h", value));
+  apb_read_ok(ADDR_RAIL_STATUS, value);
+  if (value[23:16] != 8'hFF) error($sformatf("compute target %0d, expected 255", value[23:16]));
+
+  seq_write_rail_cfg(SEQ_HIGH_GUARD_C - 40, SEQ_SLEW);
+  commit_and_wait();
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("guard lowered");
+endtask
+
+// The uncore target saturates at 255 when the guard takes the selected entry
+// past the top of the code range
+localparam int SEQ_UNCORE_VCODE_BASE = 100;
+localparam int SEQ_UNCORE_VCODE_STEP = 5;
+localparam int SEQ_HIGH_GUARD_U      = 200;
+
+task automatic test_arb_uncore_saturated();
+  vf_table_t   uncore;
+  logic [31:0] value;
+
+  set_max_cycles(4_000_000);
+  uncore = default_vf_table();
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    uncore[i].vcode = VCODE_W'(SEQ_UNCORE_VCODE_BASE + SEQ_UNCORE_VCODE_STEP * i);
+  end
+  seq_prepare_tables(default_vf_table(), uncore, SEQ_SAFE_FCODE);
+  set_safe(fcode_t'(SEQ_SAFE_FCODE), vcode_t'(SEQ_SAFE_VCODE_C), vcode_t'(SEQ_UNCORE_VCODE_BASE));
+  seq_cfg.safe_vcode[RAIL_UNCORE] = SEQ_UNCORE_VCODE_BASE;
+  apb_write_ok(ADDR_RAIL_CFG, (32'(SEQ_SLEW) << 28) | (32'(SEQ_SLEW) << 24) |
+                              (32'(SEQ_UNCORE_SEL) << 16) | (32'(SEQ_HIGH_GUARD_U) << 8) |
+                              32'(SEQ_GUARD_C));
+  seq_cfg.ll_guard[RAIL_UNCORE] = SEQ_HIGH_GUARD_U;
+  seq_fixed_all(160);
+
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("uncore saturated");
+  apb_read_ok(ADDR_RAIL_STATUS, value);
+  if (value[31:24] != 8'hFF || value[15:8] != 8'hFF) begin
+    error($sformatf("uncore target %0d, acknowledged %0d, expected 255", value[31:24], value[15:8]));
+  end
+
+  // The safe point takes SAFE.VCODE_U instead
+  seq_ctrl(1'b1, 1'b1);
+  seq_wait_settled();
+  seq_check_settled("safe point", 1'b1);
+  seq_ctrl(1'b1, 1'b0);
+  seq_wait_settled();
+  seq_check_settled("after the safe point");
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 // Plant checks report through the simulator; their counts are also folded in
@@ -1339,6 +1417,8 @@ task automatic run_seq_test(input string name, output bit found);
     "disable_during_start_up":            test_disable_during_start_up();
     "disable_before_start_command":       test_disable_before_start_command();
     "fault_clear_meets_clock_fault":      test_fault_clear_meets_clock_fault();
+    "arb_no_usable_entry":                test_arb_no_usable_entry();
+    "arb_uncore_saturated":               test_arb_uncore_saturated();
     default: begin
       if ($sscanf(name, "seq_random_%d", seed) == 1) test_seq_random(seed);
       else found = 1'b0;

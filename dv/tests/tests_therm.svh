@@ -560,6 +560,71 @@ task automatic test_therm_reset_under_traffic();
 endtask
 
 // ----------------------------------------------------------------------------
+// Tripping sample around a zone entry
+// ----------------------------------------------------------------------------
+// Zone 2 enters throttling at the evaluation of tick T, and sensor 11 trips
+// with a sample placed from T - 2 to T + 3, so that the trip meets the zone's
+// evaluation and events at one of the offsets. Samples are injected at the
+// pins, because the plant samples only at its own µs phase.
+localparam int THM_ENTRY_SENSOR = 4;
+localparam int THM_TRIP_SENSOR  = 11;
+
+task automatic thm_next_tick(output longint tick);
+  do @(negedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
+  tick = drp_cycle;
+endtask
+
+task automatic test_therm_trip_at_evaluation();
+  therm_config settings;
+  longint      first_tick;
+  longint      tick;
+  longint      trip_seen;
+
+  set_max_cycles(4_000_000);
+  for (int offset = -2; offset <= 3; offset++) begin
+    thm_start();
+    thm_force_all(THM_COOL_CODE);
+    settings = thm_settings(THM_THRESH, 16, 8, 2, 6, THM_FLOOR, THM_TRIP_CODE, 1);
+    drp_prepare(drp_settings(16, 4, 4, 40, 20, 6, 4), 200);
+    thm_map_plant();
+    thm_commit(settings);
+    wait_us(10);
+
+    // Tick T two µs ahead
+    thm_next_tick(first_tick);
+    thm_next_tick(tick);
+    tick += 2 * (tick - first_tick);
+
+    trip_seen = -1;
+    for (longint k = tick - 3; k <= tick + 8; k++) begin
+      while (drp_cycle < k) @(negedge clk);
+      therm_inject = '0;
+      if (k == tick - 1) begin
+        therm_inject[THM_ENTRY_SENSOR]      = 1'b1;
+        therm_inject_code[THM_ENTRY_SENSOR] = TEMP_W'(THM_HOT_CODE);
+      end
+      if (k == tick + offset) begin
+        therm_inject[THM_TRIP_SENSOR]      = 1'b1;
+        therm_inject_code[THM_TRIP_SENSOR] = TEMP_W'(THM_TRIP_CODE + 5);
+      end
+      if (emergency_shutdown === 1'b1 && trip_seen < 0) trip_seen = k;
+      if (k == tick + 4 && u_dut.therm_bus.throttling[2] !== 1'b1) begin
+        error($sformatf("offset %0d: zone 2 not throttling after tick %0d", offset, tick));
+      end
+    end
+    @(negedge clk);
+    therm_inject = '0;
+    @(posedge clk);
+
+    if (trip_seen != tick + offset + 2) begin
+      error($sformatf("offset %0d: emergency_shutdown from cycle %0d, sample in cycle %0d", offset,
+                      trip_seen, tick + offset));
+    end
+  end
+  thm_finish(10000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Random sensor traffic
 // ----------------------------------------------------------------------------
 function automatic therm_config thm_random_settings();
@@ -614,6 +679,7 @@ task automatic run_therm_test(input string name, output bit found);
     "oc_before_trip":              test_trip_with_oc(-3);
     "therm_only_mode":             test_therm_only_mode();
     "therm_reset_under_traffic":   test_therm_reset_under_traffic();
+    "therm_trip_at_evaluation":    test_therm_trip_at_evaluation();
     default: begin
       if ($sscanf(name, "therm_random_%d", seed) == 1) test_therm_random(seed);
       else found = 1'b0;
