@@ -5,22 +5,18 @@
 """Line, branch and cover-point coverage of the RTL over the regression lists."""
 
 import argparse
-import concurrent.futures
-import os
 import re
 import shlex
 import shutil
 import subprocess
 import sys
-import threading
 import time
 from collections import defaultdict
 from pathlib import Path
 
-PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.M)
-FAIL_TEXT = re.compile(
-    r"TEST FAILED|^\s*(ERROR|FATAL|%Error|%Fatal)\b|\$error|assertion failed|Assertion failed",
-    re.M)
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import vregress  # noqa: E402
+
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 COVER_STATEMENT = re.compile(r"(?:\b(?P<label>\w+)\s*:\s*)?(?P<keyword>\bcover\s+property\b)")
 
@@ -35,22 +31,6 @@ UNCOVERED_SOURCES = ("dv/*", "rtl/sva/*", "rtl/macro_models/*")
 # ----------------------------------------------------------------------------
 # Inputs
 # ----------------------------------------------------------------------------
-def parse_list(path):
-    rows = []
-    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        words = line.split()
-        flags = words[3:]
-        if len(words) < 3 or not words[2].isdigit() or any(
-                flag not in ("xfail", "+RANDSTATE") for flag in flags):
-            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail] [+RANDSTATE]'")
-        rows.append({"top": words[0], "test": words[1], "seed": words[2],
-                     "xfail": "xfail" in flags})
-    return rows
-
-
 def parse_waivers(path):
     """Rows of file, line, point, source text or label, reason."""
     waivers = []
@@ -75,13 +55,6 @@ def parse_waivers(path):
                         "comment": comment, "text": text, "reason": reason,
                         "points": 0, "hit": 0, "moved": None})
     return waivers
-
-
-def filelist_for(top):
-    if top == "tb":
-        return "dv/tb.f"
-    unit = top[3:]
-    return f"dv/unit/{unit}/tb_{unit}.f"
 
 
 def rtl_modules(filelist):
@@ -113,92 +86,6 @@ def write_config(out):
     config.write_text("`verilator_config\n" + "".join(
         f'coverage_off -file "{pattern}"\n' for pattern in UNCOVERED_SOURCES))
     return config
-
-
-def build(top, args, out, config):
-    obj = out / top / "obj"
-    if obj.exists():
-        shutil.rmtree(obj)
-    obj.mkdir(parents=True)
-    log = out / top / "build.log"
-    prefix = f"V{top}"
-    command = shlex.split(args.verilator) + shlex.split(args.build_flags) + [
-        str(config), "-Mdir", str(obj), "-f", filelist_for(top), "--top-module", top]
-    with log.open("w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode:
-            return top, False
-
-        # The testbench module's own files hold its test process as one coroutine
-        # of several megabytes, which takes four to nine minutes to compile at
-        # -O1. They are compiled without optimisation, against the unoptimised
-        # precompiled header.
-        unoptimised = sorted(path.with_suffix(".o").name
-                             for path in obj.glob(f"{prefix}_{top}__[0-9]*.cpp")
-                             if not path.stem.endswith("__Slow"))
-        rules = [f"include {prefix}.mk", f"OPT_FAST   = {args.cxx_opt}", "OPT_SLOW   =",
-                 f"OPT_GLOBAL = {args.cxx_opt}"]
-        if unoptimised:
-            names = " ".join(unoptimised)
-            rules += [f"{names}: OPT_FAST = $(OPT_SLOW)",
-                      f"{names}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
-                      f"{names}: {prefix}__pch.h.slow.gch"]
-        (obj / "coverage.mk").write_text("\n".join(rules) + "\n")
-        command = ["make", "-C", str(obj), "-f", "coverage.mk", "-j", str(args.jobs), prefix]
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-    return top, status == 0 and (obj / prefix).is_file()
-
-
-# ----------------------------------------------------------------------------
-# Rows
-# ----------------------------------------------------------------------------
-def row_name(row):
-    return f"{row['top']} {row['test']} {row['seed']}"
-
-
-def run_row(row, out, timeout):
-    run_dir = out / row["top"] / "runs" / f"{row['test']}.{row['seed']}"
-    run_dir.mkdir(parents=True, exist_ok=True)
-    data = run_dir / "coverage.dat"
-    data.unlink(missing_ok=True)
-    binary = (out / row["top"] / "obj" / f"V{row['top']}").resolve()
-    command = [str(binary), f"+TEST={row['test']}", f"+verilator+seed+{row['seed']}",
-               f"+verilator+coverage+file+{data}"]
-    start = time.time()
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, errors="replace",
-                                timeout=timeout)
-        text = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = expired.stdout or ""
-        text = text.decode(errors="replace") if isinstance(text, bytes) else text
-        text += "\ncoverage: timeout\n"
-        status = None
-    (run_dir / "log").write_text(text)
-    passed = status == 0 and PASS_LINE.search(text) and not FAIL_TEXT.search(text)
-    if status is None:
-        row["result"] = "TIMEOUT"
-    elif row["xfail"]:
-        row["result"] = "XPASS" if passed else "KNOWN-FAIL"
-    else:
-        row["result"] = "PASS" if passed else "FAIL"
-    row["seconds"] = time.time() - start
-    row["data"] = data if data.is_file() else None
-    return row
-
-
-def previous_seconds(path):
-    seconds = {}
-    if path.is_file():
-        for raw in path.read_text().splitlines()[1:]:
-            fields = raw.split("\t")
-            if len(fields) >= 3:
-                seconds[fields[0]] = float(fields[2])
-    return seconds
 
 
 # ----------------------------------------------------------------------------
@@ -365,7 +252,7 @@ def row_table(rows):
     lines = ["Rows not passing in this build", ""]
     for row in rows:
         if row["result"] not in ("PASS", "KNOWN-FAIL"):
-            lines.append(f"{row_name(row):50s} {row['result']}")
+            lines.append(f"{vregress.row_name(row):50s} {row['result']}")
     known = sum(row["result"] == "KNOWN-FAIL" for row in rows)
     lines.append(f"({known} rows marked xfail failed as listed; their coverage is counted)")
     return lines
@@ -376,18 +263,11 @@ def row_table(rows):
 # ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", action="append", required=True)
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--verilator", default="verilator")
+    vregress.add_arguments(parser)
     parser.add_argument("--coverage-tool", default="verilator_coverage")
-    parser.add_argument("--build-flags", required=True)
-    parser.add_argument("--cxx-opt", default="-O1")
     parser.add_argument("--rtl-list", default="rtl/lyr_pmc.f")
     parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
     parser.add_argument("--minimum", type=float, default=90.0)
-    parser.add_argument("--no-build", action="store_true")
     args = parser.parse_args()
 
     start = time.time()
@@ -397,51 +277,26 @@ def main():
     for tool in (shlex.split(args.verilator)[0], shlex.split(args.coverage_tool)[0], "make"):
         if shutil.which(tool) is None:
             sys.exit(f"coverage: {tool} is not on PATH")
-    rows = [row for listing in args.list for row in parse_list(listing)]
+    rows = vregress.read_rows(args.list)
     waivers = parse_waivers(args.waivers)
-    tops = sorted({row["top"] for row in rows})
     problems = []
-
-    # Longest rows first, by the last run's times
-    seconds = previous_seconds(out / "rows.tsv")
-    rows.sort(key=lambda row: -seconds.get(row_name(row), 0.0))
 
     # Build each testbench and start its rows as soon as it is built
     config = write_config(out)
-    built = {}
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as runner, \
-            concurrent.futures.ThreadPoolExecutor(len(tops)) as builder:
-        if args.no_build:
-            builds = [concurrent.futures.Future() for _ in tops]
-            for top, future in zip(tops, builds):
-                future.set_result((top, (out / top / "obj" / f"V{top}").is_file()))
-        else:
-            builds = [builder.submit(build, top, args, out, config) for top in tops]
-        started = []
-        for future in concurrent.futures.as_completed(builds):
-            top, status = future.result()
-            built[top] = status
-            print(f"build {top}: {'ok' if status else 'FAILED'} {time.time() - start:.0f} s",
-                  flush=True)
-            for row in rows:
-                if row["top"] == top and status:
-                    started.append(runner.submit(run_row, row, out, args.timeout))
-        for future in concurrent.futures.as_completed(started):
-            row = future.result()
-            with lock:
-                print(f"{row['result']:10s} {row_name(row)} {row['seconds']:.0f} s", flush=True)
-    for top in tops:
-        if not built[top]:
+    built = vregress.build_and_run(rows, out, args, extra=[config],
+                                   plusargs=["+verilator+coverage+file+{run_dir}/coverage.dat"])
+    for top, status in sorted(built.items()):
+        if not status:
             problems.append(f"testbench {top} did not build, see {out / top / 'build.log'}")
     ran = [row for row in rows if "result" in row]
     for row in ran:
-        if row["data"] is None:
-            problems.append(f"row {row_name(row)} wrote no coverage ({row['result']})")
-    with (out / "rows.tsv").open("w") as handle:
-        handle.write("row\tresult\tseconds\n")
-        for row in ran:
-            handle.write(f"{row_name(row)}\t{row['result']}\t{row['seconds']:.1f}\n")
+        row["data"] = row["run_dir"] / "coverage.dat"
+        if not row["data"].is_file():
+            row["data"] = None
+            problems.append(f"row {vregress.row_name(row)} wrote no coverage ({row['result']})")
+        if row["result"] in ("FAIL", "TIMEOUT"):
+            problems.append(f"row {vregress.row_name(row)} {row['result']}, see "
+                            f"{row['run_dir'] / 'log'}")
     run_seconds = time.time() - start
 
     # Merge
