@@ -60,7 +60,7 @@ lint-slang:
 	  2>&1 | tee $(LINT_DIR)/slang_sva.log
 
 # ----------------------------------------------------------------------------
-# Simulation: Poppy regression, Verilator smoke build
+# Simulation: Poppy regression, Verilator rows
 # ----------------------------------------------------------------------------
 TEST_DIR      = $(BUILD)/test
 TEST_TIMEOUT ?= 900
@@ -72,28 +72,25 @@ regress:
 	$(PYTHON) tools/regress.py $(foreach l,$(REGRESS_LIST),--list $(l)) --root $(ROOT) --out $(TEST_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --results $(TEST_DIR)/results.tsv
 
-VTEST_DIR   = $(BUILD)/vtest
-VTEST_TEST ?= smoke
-VTEST_SEED ?= 1
+VTEST_DIR      = $(BUILD)/vtest
+VTEST_LIST    ?= dv/vtest.list
+VTEST_TIMEOUT ?= 900
 
-# Warnings stay visible but do not stop the build, because lint already holds
-# the design to -Wall and testbench code is not linted to that level. The
-# build runs at -O0 in both Verilator and the C++ compiler because it proves
-# compatibility, not speed, and that cuts it from about six minutes to under two.
+# Each testbench is built once and its rows run in parallel. Verilator runs at
+# -O0, which changes no behaviour and saves a minute per build, and the C++
+# compiler at -O1 except on the testbench's own largest files (see
+# scripts/vregress.py). Warnings stay visible but do not stop the build,
+# because lint already holds the design to -Wall.
+VTEST_FLAGS   ?= --main --exe --timing --assert -Wno-fatal -O0 --output-split 20000
+VTEST_CXX_OPT ?= -O1
+
 .PHONY: vtest-run
 vtest-run:
 	$(call REQUIRE_TOOL,$(VERILATOR))
-	@test -f $(TB_F) || { echo "error: $(TB_F) missing" >&2; exit 1; }
 	@mkdir -p $(VTEST_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -O0 -CFLAGS -O0 -j $(JOBS) -Mdir $(VTEST_DIR)/obj \
-	  -f $(TB_F) --top-module tb > $(VTEST_DIR)/build.log 2>&1 || { tail -40 $(VTEST_DIR)/build.log; exit 1; }
-	status=0; \
-	  $(VTEST_DIR)/obj/Vtb +TEST=$(VTEST_TEST) +verilator+seed+$(VTEST_SEED) > $(VTEST_DIR)/log 2>&1 \
-	  || status=$$?; tail -5 $(VTEST_DIR)/log; \
-	  test $$status -eq 0 && grep -q '^TEST PASSED' $(VTEST_DIR)/log \
-	  && ! grep -qE 'TEST FAILED|^%(Error|Fatal)|Assertion failed' $(VTEST_DIR)/log \
-	  || { echo "vtest: $(VTEST_TEST) FAILED" >&2; exit 1; }
-	@echo "vtest: 1 passed, 0 failed"
+	$(PYTHON) scripts/vregress.py $(foreach l,$(VTEST_LIST),--list $(l)) --build $(VTEST_DIR) \
+	  --jobs $(JOBS) --timeout $(VTEST_TIMEOUT) --verilator $(VERILATOR) \
+	  --build-flags "$(VTEST_FLAGS)" --cxx-opt="$(VTEST_CXX_OPT)" --results $(VTEST_DIR)/results.tsv
 
 # ----------------------------------------------------------------------------
 # Elaboration checks: gatesyn lint under the chip rules
