@@ -1058,6 +1058,14 @@ handshake compares T with F:
   compute floor, the cluster's droop response is not active, and no compute
   lowering is ready or waiting.
 
+The table lookups at the compute floor, at the compute target and at the
+table top are pipelined over two cycles. A table write restarts all three: in
+the two cycles after its access cycle no increase is requested and no compute
+lowering is issued, and from the third cycle every decision uses the new
+table. Tables are written only while CTRL.EN is 0, but that includes a disable
+that is still settling at the safe point (section 10.5), so a write can meet
+clusters that are still moving.
+
 The decrease that follows a hop is a relock, so repeated hops by 3 cannot
 loop when no shift fits the grant.
 
@@ -1110,13 +1118,16 @@ and the sequencer follows the arbiter.
 
 STATUS.SAFE is set from reset, while disabled, during the quiet period and at
 start-up, and the sequencer applies SAFE.FCODE to the grants itself in that
-state. RUNNING is set once the start-up safe point has held for 8 cycles,
-which covers the arbiter latency. Every enable sets both rails to code 0.
+state. The safe point counts as held in the cycle that follows 8 consecutive
+cycles in which it was reached and no table write completed. The 8 cycles
+cover the arbiter latency. In that cycle the start-up enters the running
+state, and RUNNING reads set from the next cycle. Every enable sets both rails to code 0.
 Clusters without a clock fault are set to the top compute ``fcode`` (of the
 highest entry whose guarded code is at most 255) with an unknown VCO code.
 
-Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. Once the
-safe point has held for 8 cycles the sequencer holds and issues nothing more.
+Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. In the
+cycle in which the safe point counts as held, and from then on, the sequencer
+issues nothing more and holds.
 A disable during the quiet period, or before start-up has issued its first
 command, returns to the disabled state at once and commands nothing, because
 nothing has been commanded since the enable.
@@ -1157,7 +1168,8 @@ Quiet period                                          16 × QUIET + 1 to + 16
 ====================================================  ==========================
 
 N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup at
-the compute floor is current, 2 to 4 cycles after the floor changes.
+the compute floor is current, 2 to 4 cycles after the floor changes and 3
+cycles after the access cycle of a table write.
 
 11 Droop response
 =================

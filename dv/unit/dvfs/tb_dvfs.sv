@@ -54,6 +54,9 @@ module tb_dvfs;
   lyr_stat_if stat_bus ();
   lyr_event_if event_bus ();
 
+  // The log always takes the unit's events
+  assign event_bus.ready_dvfs = 1'b1;
+
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
@@ -597,6 +600,7 @@ module tb_dvfs;
     cfg_bus.safe_req    = 1'b0;
     cfg_bus.fault_clear = 1'b0;
     cfg_bus.commit      = 1'b0;
+    cfg_bus.table_write = 1'b0;
     default_tables();
     push_config();
     droop_bus.droop_active = '0;
