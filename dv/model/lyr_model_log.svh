@@ -56,6 +56,8 @@ class log_model;
   localparam int SOURCES = 8;
   localparam int ACCUMULATORS = 10;
   localparam int FIFO_DEPTH = 128;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int FIRST_READY_SOURCE = 5;
   localparam int WINDOW_CYCLES = 20;
   localparam longint unsigned ENERGY_MASK = (64'h1 << 48) - 1;
   localparam int DROP_MAX = 'hFFFF;
@@ -81,8 +83,10 @@ class log_model;
 
   // Event collector and FIFO
   logic            [63:0] fifo           [           $];
-  bit                     slot_full      [     SOURCES];
-  logic            [63:0] slot_entry     [     SOURCES];
+  logic            [63:0] queue          [     SOURCES] [$];
+  int                     last_source;
+  bit                     ready          [     SOURCES];
+  bit                     taken          [     SOURCES];
   int                     drop_count;
   bit                     overflow_irq;
   int                     drops_total;
@@ -120,7 +124,12 @@ class log_model;
       snapshot[k] = '0;
     end
     fifo.delete();
-    foreach (slot_full[s]) slot_full[s] = 1'b0;
+    foreach (queue[s]) begin
+      queue[s].delete();
+      ready[s] = 1'b0;
+      taken[s] = 1'b0;
+    end
+    last_source    = SOURCES - 1;
     drop_count     = 0;
     overflow_irq   = 1'b0;
     drops_total    = 0;
@@ -162,6 +171,11 @@ class log_model;
 
   function int fifo_count();
     return fifo.size();
+  endfunction
+
+  // Sources 0 to 4 have no ready, so their events are always taken
+  static function bit has_ready(input int source);
+    return source >= FIRST_READY_SOURCE;
   endfunction
 
   function logic [63:0] head();
@@ -296,33 +310,40 @@ class log_model;
       end
     end
 
-    // Collector: the write of this cycle, then the new events
+    // Collector: the write of this cycle, then the new events. Queues are
+    // served in turn from the one after the last written.
     clear_events = in.clear[LOG_CLEAR_EVENTS];
     count        = fifo.size();
     refill       = pop && count > 1;
     written      = -1;
     if (count < FIFO_DEPTH && !clear_events && !refill) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (slot_full[s]) begin
-          written = s;
+      for (int n = 1; n <= SOURCES; n++) begin
+        if (queue[(last_source + n) % SOURCES].size() != 0) begin
+          written = (last_source + n) % SOURCES;
           break;
         end
       end
     end
     if (written >= 0) begin
-      entry              = slot_entry[written];
-      slot_full[written] = 1'b0;
+      entry       = queue[written].pop_front();
+      last_source = written;
     end
 
     drops = 0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (!in.event_valid[s] || !in.event_mask[s] || clear_events) continue;
-      if (count == FIFO_DEPTH || slot_full[s]) begin
+      taken[s] = in.event_valid[s] && (!has_ready(s) || ready[s]);
+      if (!taken[s] || !in.event_mask[s] || clear_events) continue;
+      if (queue[s].size() == QUEUE_DEPTH) begin
         drops++;
         continue;
       end
-      slot_full[s]  = 1'b1;
-      slot_entry[s] = {in.timestamp, 4'(s), in.event_fields[s]};
+      queue[s].push_back({in.timestamp, 4'(s), in.event_fields[s]});
+    end
+
+    // Ready of the next cycle
+    for (int s = 0; s < SOURCES; s++) begin
+      ready[s] = has_ready(s) && (clear_events || queue[s].size() < QUEUE_DEPTH ||
+                                  count == FIFO_DEPTH);
     end
 
     if (pop) begin
@@ -356,7 +377,8 @@ class log_model;
     end
     if (clear_events) begin
       fifo.delete();
-      foreach (slot_full[s]) slot_full[s] = 1'b0;
+      foreach (queue[s]) queue[s].delete();
+      last_source = SOURCES - 1;
     end
 
     now++;

@@ -29,6 +29,9 @@ int                           log_worst_waits;
 bit                           log_in_access;
 longint                       log_access_start;
 logic      [             2:0] log_clear_next;
+longint                       log_held;
+int                           log_presented       [NUM_EVENT_SRC];
+int                           log_drained         [NUM_EVENT_SRC];
 
 // Event and proxy stimulus, forced onto the links while a test owns them
 event_t                       log_force_ev        [NUM_EVENT_SRC];
@@ -46,6 +49,9 @@ initial begin
   log_worst_waits = 0;
   log_in_access   = 1'b0;
   log_clear_next  = '0;
+  log_held        = 0;
+  foreach (log_presented[s]) log_presented[s] = 0;
+  foreach (log_drained[s]) log_drained[s] = 0;
   foreach (log_force_ev[s]) log_force_ev[s] = '0;
   log_force_pwr_valid = '0;
   foreach (log_force_pwr[c]) log_force_pwr[c] = '0;
@@ -112,6 +118,19 @@ function automatic void log_sample();
 
   log_in.clear = log_clear_next;
 endfunction
+
+// Readies of the cycle that ends at this edge
+task automatic log_compare_ready();
+  logic ready_seen [NUM_EVENT_SRC];
+  ready_seen[EVS_THERM] = u_dut.event_bus.ready_therm;
+  ready_seen[EVS_DROOP] = u_dut.event_bus.ready_droop;
+  ready_seen[EVS_DVFS]  = u_dut.event_bus.ready_dvfs;
+  for (int s = EVS_THERM; s < NUM_EVENT_SRC; s++) begin
+    if (ready_seen[s] !== log_ref.ready[s]) begin
+      log_mismatch($sformatf("source %0d ready %b, model %0b", s, ready_seen[s], log_ref.ready[s]));
+    end
+  end
+endtask
 
 // Transfer state from the pins. The first access cycle is the request
 // cycle, and a LOG_CLEAR write reaches the log in the cycle after it ends.
@@ -197,6 +216,7 @@ always @(posedge clk) begin
       log_mismatch($sformatf(
                    "log interrupt pulses %b, model %b", u_dut.stat_bus.irq_log, irq_expected));
     end
+    log_compare_ready();
     if (u_dut.log_bus.clear !== log_clear_next) begin
       log_mismatch($sformatf(
                    "clear pulse %b at the log, expected %b", u_dut.log_bus.clear, log_clear_next));
@@ -324,16 +344,41 @@ function automatic event_t log_random_event(input int source);
   return ev;
 endfunction
 
+// Event of a source for the cycle of this falling edge. A source with a
+// ready presents an event the log did not take again, as its unit would, and
+// a new one of that source waits. The model's flags belong to the last cycle.
+function automatic event_t log_next_event(input int source, input bit fresh);
+  if (log_model::has_ready(source) && log_force_ev[source].valid && !log_ref.taken[source]) begin
+    log_held++;
+    return log_force_ev[source];
+  end
+  if (!fresh) return event_t'('0);
+  log_presented[source]++;
+  return log_random_event(source);
+endfunction
+
+// Held events are presented until the log takes them
+task automatic log_present_end();
+  bit waiting;
+  do begin
+    @(negedge clk);
+    waiting = 1'b0;
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      log_force_ev[s] = log_next_event(s, 1'b0);
+      waiting |= log_force_ev[s].valid;
+    end
+  end while (waiting);
+endtask
+
 // Events of consecutive cycles, each set from the falling edge before it
 task automatic log_present(input logic [NUM_EVENT_SRC-1:0] batches[$]);
   foreach (batches[n]) begin
     @(negedge clk);
     for (int s = 0; s < NUM_EVENT_SRC; s++) begin
-      log_force_ev[s] = batches[n][s] ? log_random_event(s) : event_t'('0);
+      log_force_ev[s] = log_next_event(s, batches[n][s]);
     end
   end
-  @(negedge clk);
-  foreach (log_force_ev[s]) log_force_ev[s] = '0;
+  log_present_end();
 endtask
 
 // Random sources every cycle; density in percent per source
@@ -341,11 +386,10 @@ task automatic log_event_storm(input int cycles, input int density);
   repeat (cycles) begin
     @(negedge clk);
     for (int s = 0; s < NUM_EVENT_SRC; s++) begin
-      log_force_ev[s] = ($urandom_range(99) < density) ? log_random_event(s) : event_t'('0);
+      log_force_ev[s] = log_next_event(s, $urandom_range(99) < density);
     end
   end
-  @(negedge clk);
-  foreach (log_force_ev[s]) log_force_ev[s] = '0;
+  log_present_end();
 endtask
 
 // ============================================================================
@@ -567,25 +611,33 @@ task automatic log_forget_energy();
 endtask
 
 // Pops every entry and checks that entries come out in time order
+// Pops every entry. Entries of one source keep their order, so their stamps
+// never fall; sources are served in turn, so stamps of different sources may.
 task automatic log_drain(output int popped);
   logic [31:0] count;
   logic [31:0] low;
   logic [31:0] high;
-  logic [31:0] last_stamp;
-  popped     = 0;
-  last_stamp = '0;
+  logic [31:0] last_stamp [NUM_EVENT_SRC];
+  int          source;
+  popped = 0;
+  foreach (last_stamp[s]) last_stamp[s] = '0;
   log_read_ok(ADDR_LOG_FIFO_COUNT, count);
   while (count != 0 && popped < 4 * LOG_FIFO_DEPTH) begin
     log_read_ok(ADDR_LOG_FIFO_LOW, low);
     log_read_ok(ADDR_LOG_FIFO_HIGH, high);
+    source = int'(low[31:28]);
     if (low == 32'h0) begin
       error("FIFO head reads 0 with entries counted");
+    end else if (source >= NUM_EVENT_SRC) begin
+      error($sformatf("entry %0d from source %0d", popped, source));
+    end else begin
+      if (high < last_stamp[source]) begin
+        error($sformatf("source %0d entry stamped %0d after one stamped %0d", source, high,
+                        last_stamp[source]));
+      end
+      last_stamp[source] = high;
+      log_drained[source]++;
     end
-    if (popped > 0 && high < last_stamp) begin
-      error($sformatf("entry %0d stamped %0d after an entry stamped %0d", popped, high, last_stamp
-            ));
-    end
-    last_stamp = high;
     popped++;
     log_read_ok(ADDR_LOG_FIFO_COUNT, count);
   end
@@ -716,21 +768,19 @@ task automatic test_log_events_all_units();
   log_reset();
   log_force_events();
 
-  // Two cycles in a row from all eight: the second finds only slot 0 free,
-  // and its event is written before the older ones of the higher slots
+  // Two cycles in a row from all eight, then all eight again once the
+  // queues have emptied. Every event is kept and the queues are written in
+  // turn from source 0.
   log_present('{8'hFF, 8'hFF});
   wait_cycles(LOG_WINDOW_CYCLES);
   log_present('{8'hFF});
   wait_cycles(LOG_WINDOW_CYCLES);
-  expected_source = '{0, 0, 1, 2, 3, 4, 5, 6, 7, 0, 1, 2, 3, 4, 5, 6, 7};
+  for (int n = 0; n < 3 * NUM_EVENT_SRC; n++) expected_source.push_back(n % NUM_EVENT_SRC);
   log_expect_count(expected_source.size());
-  log_expect_drop(7);
+  log_expect_drop(0);
   apb_read_ok(ADDR_IRQ_STATUS, data);
-  if (!data[IRQ_BIT_LOG_OVERFLOW]) begin
-    error("IRQ_STATUS.LOG_OVERFLOW not set after a drop");
-  end
+  if (data[IRQ_BIT_LOG_OVERFLOW]) error("IRQ_STATUS.LOG_OVERFLOW set with no drop");
 
-  // Source order, first from the head
   foreach (expected_source[n]) begin
     log_read_ok(ADDR_LOG_FIFO_LOW, low);
     log_read_ok(ADDR_LOG_FIFO_HIGH, high);
@@ -741,17 +791,98 @@ task automatic test_log_events_all_units();
   end
   log_expect_count(0);
 
+  // Six cycles in a row from all eight: a queue holds four, so sources
+  // without a ready lose events, and the others are held until taken and
+  // lose none
+  foreach (log_presented[s]) log_presented[s] = 0;
+  log_present('{8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF});
+  wait_cycles(4 * LOG_WINDOW_CYCLES);
+  foreach (log_drained[s]) log_drained[s] = 0;
+  log_drain(popped);
+  for (int s = EVS_THERM; s < NUM_EVENT_SRC; s++) begin
+    if (log_drained[s] != log_presented[s]) begin
+      error($sformatf("source %0d: %0d of %0d events logged", s, log_drained[s], log_presented[s]));
+    end
+  end
+  apb_read_ok(ADDR_IRQ_STATUS, data);
+  if (!data[IRQ_BIT_LOG_OVERFLOW]) error("IRQ_STATUS.LOG_OVERFLOW not set after a drop");
+
   // Masked sources are ignored and not counted
   apb_write_ok(ADDR_LOG_CFG, 32'h0000_00A5);
   commit_and_wait();
+  apb_read_ok(ADDR_LOG_DROP, data);
   log_present('{8'hFF});
   wait_cycles(LOG_WINDOW_CYCLES);
   log_expect_count(4);
-  log_expect_drop(7);
+  log_expect_drop(int'(data));
   log_drain(popped);
 
   log_release_events();
   log_finish(30);
+endtask
+
+// ----------------------------------------------------------------------------
+// Same-cycle bursts from every source, repeated
+// ----------------------------------------------------------------------------
+// Within the bound of one event per 12 cycles no source loses an event while
+// the FIFO has room. Faster bursts with pops under way, and bursts into a full
+// FIFO, drop only what the model predicts, and a source with a ready loses
+// nothing until the FIFO is full.
+localparam int LOG_BURST_GAP = 12;
+
+task automatic test_log_event_bursts();
+  logic [NUM_EVENT_SRC-1:0] batches[$];
+  int                       popped;
+
+  set_max_cycles(2_000_000);
+  log_reset();
+  log_force_events();
+
+  // Within the bound
+  for (int burst = 0; burst < LOG_FIFO_DEPTH / NUM_EVENT_SRC - 1; burst++) begin
+    batches.push_back('1);
+    repeat (LOG_BURST_GAP - 1) batches.push_back('0);
+  end
+  foreach (log_presented[s]) log_presented[s] = 0;
+  log_present(batches);
+  wait_cycles(LOG_WINDOW_CYCLES);
+  log_expect_drop(0);
+  foreach (log_drained[s]) log_drained[s] = 0;
+  log_drain(popped);
+  for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+    if (log_drained[s] != log_presented[s]) begin
+      error($sformatf("source %0d: %0d of %0d events logged within the bound", s, log_drained[s],
+                      log_presented[s]));
+    end
+  end
+
+  // Every third cycle from all eight, with pops under way
+  batches.delete();
+  repeat (200) begin
+    batches.push_back('1);
+    batches.push_back('0);
+    batches.push_back('0);
+  end
+  fork
+    log_present(batches);
+    log_read_traffic(120, 2);
+  join
+  wait_cycles(LOG_WINDOW_CYCLES);
+  log_drain(popped);
+
+  // Random bursts of random sources into a FIFO that fills and drains
+  for (int round = 0; round < 4; round++) begin
+    fork
+      log_event_storm(400, 20 + 25 * round);
+      log_read_traffic(40 * round, 4);
+    join
+    wait_cycles(LOG_WINDOW_CYCLES);
+  end
+  log_drain(popped);
+
+  note($sformatf("%0d held events presented again", log_held));
+  log_release_events();
+  log_finish(200);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1114,6 +1245,7 @@ task automatic run_log_test(input string name, output bit found);
     "log_residency":        test_log_residency();
     "log_energy":           test_log_energy();
     "log_events_all_units": test_log_events_all_units();
+    "log_event_bursts":     test_log_event_bursts();
     "log_fifo_overflow":    test_log_fifo_overflow();
     "log_apb_traffic":      test_log_apb_traffic();
     "log_clear":            test_log_clear();

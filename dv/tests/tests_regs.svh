@@ -1172,6 +1172,8 @@ task automatic test_reset_mid_traffic();
   bit          slverr;
   int          hold;
 
+  // The log model follows every reset and checks the drop count exactly
+  log_monitor_on = 1'b1;
   regs_quiet_reset();
 
   for (int trial = 0; trial < 6; trial++) begin
