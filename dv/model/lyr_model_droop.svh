@@ -84,10 +84,11 @@ class droop_model;
   bit  pending    [CLUSTERS];
   bit  oc_reg;
 
-  // Event presented in cycle k
+  // Event presented in cycle k, and the log's ready of cycle k
   bit  event_valid;
   int  event_index;
   int  event_data;
+  bit  event_ready;
 
   // Starts of the last step, for the interrupt
   bit  started_any;
@@ -119,6 +120,7 @@ class droop_model;
     event_valid = 1'b0;
     event_index = 0;
     event_data  = 0;
+    event_ready = 1'b1;
     started_any = 1'b0;
     starts      = 0;
     ends        = 0;
@@ -206,12 +208,15 @@ class droop_model;
       end
     end
 
-    // One event a cycle, lowest cluster first
-    event_valid = 1'b0;
-    chosen      = -1;
-    for (int c = 0; c < CLUSTERS && chosen < 0; c++) begin
-      if (pending[c]) begin
-        chosen = c;
+    // One event a cycle, lowest cluster first. An event the log did not
+    // take is presented again and nothing new is chosen.
+    chosen = -1;
+    if (!event_valid || event_ready) begin
+      event_valid = 1'b0;
+      for (int c = 0; c < CLUSTERS && chosen < 0; c++) begin
+        if (pending[c]) begin
+          chosen = c;
+        end
       end
     end
     if (chosen >= 0) begin

@@ -127,6 +127,7 @@ class therm_model;
   int          event_code;
   int          event_index;
   int          event_data;
+  bit          event_ready;
 
   // Figures
   int          entries;
@@ -189,6 +190,7 @@ class therm_model;
     tripped      = 1'b0;
     shutdown     = 1'b0;
     event_valid  = 1'b0;
+    event_ready  = 1'b1;
     event_code   = 0;
     event_index  = 0;
     event_data   = 0;
@@ -409,12 +411,15 @@ class therm_model;
       end
     end
 
-    // Event of cycle k + 1
-    event_valid = 1'b0;
-    chosen      = -1;
-    for (int n = 0; n < SLOTS && chosen < 0; n++) begin
-      if (slot_pending[n]) begin
-        chosen = n;
+    // Event of cycle k + 1. An event the log did not take in cycle k is
+    // presented again and nothing new is chosen.
+    chosen = -1;
+    if (!event_valid || event_ready) begin
+      event_valid = 1'b0;
+      for (int n = 0; n < SLOTS && chosen < 0; n++) begin
+        if (slot_pending[n]) begin
+          chosen = n;
+        end
       end
     end
     if (chosen >= 0) begin

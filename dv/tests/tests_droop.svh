@@ -190,6 +190,7 @@ always @(posedge clk) begin
         drp_active_last[c] = drp_model.active[c];
       end
       drp_req_last = freq_req;
+      drp_model.event_ready = (u_dut.event_bus.ready_droop === 1'b1);
       drp_model.step(margin, oc_alert[RAIL_COMPUTE] === 1'b1, u_dut.droop_bus.bridge_req);
     end
   end

@@ -125,6 +125,7 @@ always @(posedge clk) begin
       end
       for (int s = 0; s < NUM_SENSORS; s++) codes[s] = int'(therm_code[s]);
       for (int c = 0; c < NUM_CLUSTERS; c++) acks[c] = int'(u_dut.dvfs_bus.fcode_ack[c]);
+      thm_model.event_ready = (u_dut.event_bus.ready_therm === 1'b1);
       thm_model.step(therm_valid, codes, u_dut.tick_bus.us_tick === 1'b1, acks, 1'b0);
     end
   end
