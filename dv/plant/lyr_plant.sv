@@ -53,12 +53,14 @@ module lyr_plant
     phase_origin_us = 0;
   end
 
+  // Nonblocking, because the plant's other processes read us_tick at the same
+  // edge and must see the tick of the cycle that ends there
   always @(posedge clk) begin
     if (cycle_in_us == SAMPLE_PERIOD_CYCLES - 1) begin
-      cycle_in_us = 0;
-      us_now      = us_now + 1;
+      cycle_in_us <= 0;
+      us_now      <= us_now + 1;
     end else begin
-      cycle_in_us = cycle_in_us + 1;
+      cycle_in_us <= cycle_in_us + 1;
     end
   end
 
