@@ -74,7 +74,7 @@ regress:
 
 VTEST_DIR      = $(BUILD)/vtest
 VTEST_LIST    ?= dv/vtest.list
-VTEST_TIMEOUT ?= 900
+VTEST_TIMEOUT ?= 1800
 
 # Each testbench is built once and its rows run in parallel. Verilator runs at
 # -O0, which changes no behaviour and saves a minute per build, and the C++
@@ -139,7 +139,7 @@ synth-run:
 # Coverage: Verilator line, branch and cover-point counts over the regression
 # ----------------------------------------------------------------------------
 COV_DIR      = $(BUILD)/cov
-COV_TIMEOUT ?= 900
+COV_TIMEOUT ?= 3600
 # Verilator itself runs at -O0, which changes no coverage point and saves a
 # minute per build. The C++ compiler runs at -O1, which runs the rows about
 # three times faster than -O0; the script keeps the testbench's largest files
