@@ -49,26 +49,57 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // The active configuration is held for the whole trace. Its starting value
-  // is free.
-  cfg_dvfs_t                 dvfs_cfg_q;
-  cfg_arb_t                  arb_cfg_q;
+  // Configuration and tables start free. The active configuration changes
+  // at a commit, which may fall in any cycle, so it is free in every cycle.
+  // The tables change only while the unit sees the controller disabled, in
+  // the two cycles before the change and after it. One APB write changes one
+  // table, at most every second cycle, and the unit sees an enable three
+  // cycles after the last table write at the earliest. With TABLES_WHILE_OFF
+  // the tables change only while the sequencer is off as well, after the
+  // safe point of a disable has been reached.
+  logic                      dvfs_off;
+  logic                      table_open;
+  logic                      table_open_q;
+  logic                      table_open_qq;
+  logic                      vf_changed;
+  logic                      safe_changed;
+  logic                      changed_q;
+  logic                      changed_qq;
   vf_table_t [NUM_RAILS-1:0] vf_q;
   cfg_safe_t                 safe_q;
 
+  assign dvfs_off = u_dvfs.off;
+
+`ifdef TABLES_WHILE_OFF
+  assign table_open = !enable && dvfs_off;
+`else
+  assign table_open = !enable;
+`endif
+
+  assign vf_changed   = started_q && (vf != vf_q);
+  assign safe_changed = started_q && (safe != safe_q);
+
   always_ff @(posedge clk) begin
-    dvfs_cfg_q <= dvfs_cfg;
-    arb_cfg_q  <= arb_cfg;
-    vf_q       <= vf;
-    safe_q     <= safe;
+    table_open_q  <= table_open;
+    table_open_qq <= table_open_q;
+    vf_q          <= vf;
+    safe_q        <= safe;
+    changed_q     <= vf_changed || safe_changed;
+    changed_qq    <= changed_q;
   end
 
   always_comb begin
     if (started_q) begin
-      assume (dvfs_cfg == dvfs_cfg_q);
-      assume (arb_cfg == arb_cfg_q);
-      assume (vf == vf_q);
-      assume (safe == safe_q);
+      if (!(table_open && table_open_q && table_open_qq)) begin
+        assume (!vf_changed && !safe_changed);
+      end
+      assume (!(vf_changed && safe_changed));
+      if (changed_q) begin
+        assume (!vf_changed && !safe_changed);
+      end
+      if (enable) begin
+        assume (!changed_q && !changed_qq);
+      end
     end
   end
 
@@ -183,15 +214,26 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Unanswered commands and cycles since the last command or answer, counted
   // at the pins. The count restarts after the quiet period, whose answers the
-  // sequencer ignores.
+  // sequencer ignores. The drain time is the one in force at the last command
+  // or answer, or any smaller DRAIN committed since, because the rail
+  // restarts its timer with the new value when it abandons a command. A
+  // command leaves the sequencer one cycle after it is decided, so the DRAIN
+  // of the cycle before counts as well.
   localparam int unsigned SINCE_W = 22;
 
   logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] unanswered_q;
   logic   [NUM_RAILS-1:0][    SINCE_W-1:0] since_q;
+  logic   [NUM_RAILS-1:0][    SINCE_W-1:0] drain_cycles_q;
   vcode_t [NUM_RAILS-1:0]                  last_code_q;
-  logic   [  SINCE_W-1:0]                  drain_cycles;
+  logic   [         15:0]                  drain_q;
 
-  assign drain_cycles = SINCE_W'(dvfs_cfg.reg_drain) << 4;
+  always_ff @(posedge clk) begin
+    drain_q <= dvfs_cfg.reg_drain;
+  end
+
+  function automatic logic [15:0] min_drain(input logic [SINCE_W-1:0] a, input logic [15:0] b);
+    return (a < SINCE_W'(b)) ? a[15:0] : b;
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -201,13 +243,14 @@ module lyr_dvfs_formal
         unanswered_q[r] <= unanswered_q[r] + 1'b1;
       end else if (reg_ack[r] && (unanswered_q[r] != '0)) begin
         unanswered_q[r] <= unanswered_q[r] - 1'b1;
-      end else if (since_q[r] >= drain_cycles) begin
+      end else if (since_q[r] >= drain_cycles_q[r]) begin
         unanswered_q[r] <= '0;
       end
 
       if (!rst_n) begin
-        since_q[r]     <= '0;
-        last_code_q[r] <= '0;
+        since_q[r]        <= '0;
+        drain_cycles_q[r] <= '0;
+        last_code_q[r]    <= '0;
       end else begin
         if (reg_cmd_valid[r] || reg_ack[r]) begin
           since_q[r] <= '0;
@@ -215,7 +258,13 @@ module lyr_dvfs_formal
           since_q[r] <= since_q[r] + 1'b1;
         end
         if (reg_cmd_valid[r]) begin
-          last_code_q[r] <= reg_vcode[r];
+          drain_cycles_q[r] <= SINCE_W'(min_drain(drain_q, dvfs_cfg.reg_drain)) << 4;
+          last_code_q[r]    <= reg_vcode[r];
+        end else if (reg_ack[r]) begin
+          drain_cycles_q[r] <= SINCE_W'(dvfs_cfg.reg_drain) << 4;
+        end else begin
+          drain_cycles_q[r] <= SINCE_W'(min_drain(SINCE_W'(drain_cycles_q[r] >> 4),
+                                                  dvfs_cfg.reg_drain)) << 4;
         end
       end
     end
@@ -224,9 +273,9 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Properties
   // ==========================================================================
-  // The channels are identical, so a costly proof may be run on fewer
-`ifndef PROVED_CLUSTERS
-`define PROVED_CLUSTERS NUM_CLUSTERS
+  // The ordering proof runs one task per cluster
+`ifndef PROVED_CLUSTER
+`define PROVED_CLUSTER 0
 `endif
 
 `ifdef CHECK_ONE_IN_FLIGHT
@@ -234,8 +283,60 @@ module lyr_dvfs_formal
     p_one_in_flight :
     assert property (@(posedge clk)
         !rst_n || !(reg_cmd_valid[r] && (reg_vcode[r] != last_code_q[r])) ||
-        (unanswered_q[r] == '0) || (since_q[r] >= drain_cycles));
+        (unanswered_q[r] == '0) || (since_q[r] >= drain_cycles_q[r]));
+
+    // Induction helpers: the pin count never exceeds the rail's own count of
+    // unanswered issues, and the rail's drain timer never ends before the
+    // drain time seen at the pins. The timer falls by one every 16 cycles,
+    // so 16 x timer - prescaler phase falls by one every cycle.
+    h_count_within :
+    assert property (@(posedge clk)
+        !rst_n || (({1'b0, unanswered_q[r]} + (ISSUE_CNT_W + 1)'(u_dvfs.g_rail[r].u_rail.cmd_q)) <=
+                   {1'b0, u_dvfs.g_rail[r].u_rail.issued_q}));
+
+    h_issues_bounded :
+    assert property (@(posedge clk)
+        !rst_n || ({1'b0, u_dvfs.g_rail[r].u_rail.issued_q} <=
+                   ((ISSUE_CNT_W + 1)'(u_dvfs.g_rail[r].u_rail.retry_q) + 1'b1)));
+
+    h_command_timer :
+    assert property (@(posedge clk)
+        !rst_n || !u_dvfs.g_rail[r].u_rail.cmd_q ||
+        (u_dvfs.g_rail[r].u_rail.drain_q == (17'(drain_q) + 17'd1)));
+
+    h_drain_running :
+    assert property (@(posedge clk)
+        !rst_n || (unanswered_q[r] == '0) || u_dvfs.g_rail[r].u_rail.cmd_q ||
+        (u_dvfs.g_rail[r].u_rail.drain_q == '0) ||
+        ((24'(since_q[r]) + (24'(u_dvfs.g_rail[r].u_rail.drain_q) << 4)) >=
+         (24'(drain_cycles_q[r]) + 24'(u_dvfs.prescale_q))));
+
+    h_drain_ended :
+    assert property (@(posedge clk)
+        !rst_n || (unanswered_q[r] == '0) || (u_dvfs.g_rail[r].u_rail.drain_q != '0) ||
+        (since_q[r] >= drain_cycles_q[r]));
+
+    h_last_code :
+    assert property (@(posedge clk)
+        !rst_n || !u_dvfs.g_rail[r].u_rail.in_flight_q || u_dvfs.g_rail[r].u_rail.cmd_q ||
+        (last_code_q[r] == u_dvfs.g_rail[r].u_rail.out_code_q));
+
+    h_idle_off :
+    assert property (@(posedge clk)
+        !rst_n || (u_dvfs.u_ctrl.state_q > 3'd2) ||
+        (!u_dvfs.g_rail[r].u_rail.in_flight_q && !u_dvfs.g_rail[r].u_rail.cmd_q));
+
+    h_idle_fault :
+    assert property (@(posedge clk)
+        !rst_n || !u_dvfs.g_rail[r].u_rail.fault_q || !u_dvfs.g_rail[r].u_rail.in_flight_q);
+
+    h_init_clear :
+    assert property (@(posedge clk) !rst_n || !u_dvfs.init || (unanswered_q[r] == '0));
   end
+
+  h_state_legal :
+  assert property (@(posedge clk) !rst_n || (u_dvfs.u_ctrl.state_q <= 3'd5));
+
 `endif
 
 `ifdef COVER_SECOND_CODE
@@ -255,12 +356,12 @@ module lyr_dvfs_formal
   cover property (@(posedge clk)
       rst_n && commanded_q[RAIL_COMPUTE] && reg_cmd_valid[RAIL_COMPUTE] &&
       (reg_vcode[RAIL_COMPUTE] != last_code_q[RAIL_COMPUTE]) &&
-      (since_q[RAIL_COMPUTE] < drain_cycles));
+      (since_q[RAIL_COMPUTE] < drain_cycles_q[RAIL_COMPUTE]));
 `endif
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
 `ifdef CHECK_VOLTAGE_FIRST
-    if (c < `PROVED_CLUSTERS) begin : g_proved
+    if (c == `PROVED_CLUSTER) begin : g_proved
     p_voltage_first :
     assert property (@(posedge clk)
         !rst_n || !(freq_req[c] && !req_q[c] && (freq_code[c] > dvfs_bus.fcode_ack[c])) ||
@@ -300,38 +401,49 @@ module lyr_dvfs_formal
   end
 
 `ifdef CHECK_VOLTAGE_FIRST
-  // Induction helpers: both stages of the floor lookup hold the table value
-  // of the code and guard they carry
-  logic [VF_ENTRIES-1:0] stage1_fits;
+  // Induction helpers: stage 1 of the floor lookup holds the compares of the
+  // table of the cycle before, and stage 2 the fcodes of the table of the
+  // cycle before over the compares of the table two cycles before. The
+  // tables change only while the stages reload every cycle, so an older
+  // result was formed from the same table.
+  vf_table_t [NUM_RAILS-1:0] vf_qq;
 
-  always_comb begin
-    for (int j = 0; j < VF_ENTRIES; j++) begin
-      stage1_fits[j] = ({1'b0, vf[RAIL_COMPUTE][j].vcode} +
-                        {1'b0, u_dvfs.u_fmax_floor.guard_q}) <= {1'b0, u_dvfs.u_fmax_floor.code_q};
-    end
+  always_ff @(posedge clk) begin
+    vf_qq <= vf_q;
   end
 
-  function automatic fcode_t fmax_guarded(input vcode_t code, input vcode_t guard);
+  function automatic fcode_t fmax_split(input vf_table_t compares, input vf_table_t fcodes,
+                                        input vcode_t code, input vcode_t guard);
     fcode_t result;
     result = '0;
     for (int j = 0; j < VF_ENTRIES; j++) begin
-      if (({1'b0, vf[RAIL_COMPUTE][j].vcode} + {1'b0, guard}) <= {1'b0, code}) begin
-        result = vf[RAIL_COMPUTE][j].fcode;
+      if (({1'b0, compares[j].vcode} + {1'b0, guard}) <= {1'b0, code}) begin
+        result = fcodes[j].fcode;
       end
     end
     return result;
   endfunction
 
+  logic [VF_ENTRIES-1:0] stage1_fits;
+
+  always_comb begin
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      stage1_fits[j] = ({1'b0, vf_q[RAIL_COMPUTE][j].vcode} +
+                        {1'b0, u_dvfs.u_fmax_floor.guard_q}) <= {1'b0, u_dvfs.u_fmax_floor.code_q};
+    end
+  end
+
   h_floor_stage1 :
   assert property (@(posedge clk)
-      !rst_n || !u_dvfs.u_fmax_floor.stage1_valid_q ||
+      !started_q || !rst_n || !u_dvfs.u_fmax_floor.stage1_valid_q ||
       (u_dvfs.u_fmax_floor.fits_q == stage1_fits));
 
   h_floor_stage2 :
   assert property (@(posedge clk)
-      !rst_n || !u_dvfs.u_fmax_floor.stage2_valid_q ||
+      !started_q || !rst_n || !u_dvfs.u_fmax_floor.stage2_valid_q ||
       (u_dvfs.u_fmax_floor.fmax_q ==
-       fmax_guarded(u_dvfs.u_fmax_floor.code2_q, u_dvfs.u_fmax_floor.guard2_q)));
+       fmax_split(vf_qq[RAIL_COMPUTE], vf_q[RAIL_COMPUTE], u_dvfs.u_fmax_floor.code2_q,
+                  u_dvfs.u_fmax_floor.guard2_q)));
 `endif
 
 endmodule

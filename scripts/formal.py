@@ -45,6 +45,7 @@ def sby_settings(path, task):
     """Mode, depth and engine of one task, from the [options] and [engines] sections."""
     settings = {"mode": None, "depth": None, "engine": None}
     section = None
+    names = {task}
     with open(path) as fh:
         for line in fh:
             line = line.strip()
@@ -54,12 +55,18 @@ def sby_settings(path, task):
             if header:
                 section = header.group(1)
                 continue
+            # A task line may add tags that option and engine lines select by
+            if section == "tasks":
+                words = line.split()
+                if words[0] == task:
+                    names.update(words[1:])
+                continue
             tasks = None
             match = re.match(r"([\w ]+):\s*(.*)", line)
             if match and section in ("options", "engines"):
                 tasks = match.group(1).split()
                 line = match.group(2)
-            if tasks is not None and task not in tasks:
+            if tasks is not None and not names.intersection(tasks):
                 continue
             if section == "options":
                 key, _, value = line.partition(" ")

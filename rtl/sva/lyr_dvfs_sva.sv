@@ -150,15 +150,25 @@ module lyr_dvfs_sva
   // --------------------------------------------------------------------------
   // Unanswered commands and the cycles since the last command or answer are
   // counted here from the pins, independently of the rail controller. The
-  // count is dropped once the drain time has passed, as the rail does.
+  // count is dropped once the drain time has passed, as the rail does. The
+  // drain time is the DRAIN in force at the last command or answer, or any
+  // smaller DRAIN committed since, because an abandoned command restarts the
+  // rail's timer with the new value.
   localparam int unsigned SINCE_W = 22;
 
   logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] shadow_issued_q;
   logic   [NUM_RAILS-1:0][    SINCE_W-1:0] since_q;
+  logic   [NUM_RAILS-1:0][    SINCE_W-1:0] drain_cycles_q;
   vcode_t [NUM_RAILS-1:0]                  last_code_q;
-  logic   [  SINCE_W-1:0]                  drain_cycles;
+  logic   [         15:0]                  drain_q;
 
-  assign drain_cycles = SINCE_W'(drain) << 4;
+  function automatic logic [15:0] min_drain(input logic [SINCE_W-1:0] a, input logic [15:0] b);
+    return (a < SINCE_W'(b)) ? a[15:0] : b;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    drain_q <= drain;
+  end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -168,21 +178,30 @@ module lyr_dvfs_sva
         shadow_issued_q[r] <= shadow_issued_q[r] + 1'b1;
       end else if (!reg_cmd_valid[r] && reg_ack[r] && (shadow_issued_q[r] != '0)) begin
         shadow_issued_q[r] <= shadow_issued_q[r] - 1'b1;
-      end else if (since_q[r] >= drain_cycles) begin
+      end else if (since_q[r] >= drain_cycles_q[r]) begin
         shadow_issued_q[r] <= '0;
       end
 
       if (!rst_n) begin
-        since_q[r]     <= '0;
-        last_code_q[r] <= '0;
-      end else if (reg_cmd_valid[r] || reg_ack[r]) begin
-        since_q[r] <= '0;
-      end else if (since_q[r] != '1) begin
-        since_q[r] <= since_q[r] + 1'b1;
-      end
+        since_q[r]        <= '0;
+        drain_cycles_q[r] <= '0;
+        last_code_q[r]    <= '0;
+      end else begin
+        if (reg_cmd_valid[r] || reg_ack[r]) begin
+          since_q[r] <= '0;
+        end else if (since_q[r] != '1) begin
+          since_q[r] <= since_q[r] + 1'b1;
+        end
 
-      if (rst_n && reg_cmd_valid[r]) begin
-        last_code_q[r] <= reg_vcode[r];
+        // A command was decided in the cycle before, under that DRAIN
+        if (reg_cmd_valid[r]) begin
+          drain_cycles_q[r] <= SINCE_W'(min_drain(SINCE_W'(drain_q), drain)) << 4;
+          last_code_q[r]    <= reg_vcode[r];
+        end else if (reg_ack[r]) begin
+          drain_cycles_q[r] <= SINCE_W'(drain) << 4;
+        end else begin
+          drain_cycles_q[r] <= SINCE_W'(min_drain(drain_cycles_q[r] >> 4, drain)) << 4;
+        end
       end
     end
   end
@@ -195,7 +214,7 @@ module lyr_dvfs_sva
     a_one_code_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
       (reg_cmd_valid[r] && (reg_vcode[r] != last_code_q[r]))
-        |-> ((shadow_issued_q[r] == '0) || (since_q[r] >= drain_cycles)))
+        |-> ((shadow_issued_q[r] == '0) || (since_q[r] >= drain_cycles_q[r])))
     else
       $error(
           "rail %0d: new code %0d with %0d commands unanswered",
