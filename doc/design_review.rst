@@ -313,3 +313,26 @@ shown with a failing case. The fix is in the specification and the design.
        commit at the end of the pair.
      - ``climb_unit_commit_at_end``, ``climb_unit_random`` seed 4.
 
+   * - U7
+     - A burst of thermal events after reset met events of lower-numbered
+       sources in the same cycles. The collector served the lowest source
+       first, so the thermal slot was still full when the next thermal event
+       came, and that event was lost with the FIFO nearly empty (LOG_DROP 1 in
+       ``reset_mid_traffic``).
+     - Medium
+     - A queue of four events per source, served in turn, and a ready to the
+       thermal, droop and sequencer units, which hold an event that is not
+       taken. Only a full queue drops, which for those three units needs a
+       full FIFO.
+     - ``reset_mid_traffic``, ``log_events_all_units``.
+   * - U8
+     - Found by reading the RTL. A table write while the controller is
+       disabled but still settling at the safe point left the pipelined
+       floor lookup of the old table current for two cycles, because its
+       current flag compared only the code and the guard. A cluster could
+       then rise on a table entry that the write had just removed.
+     - Medium
+     - A table write restarts the floor, target and table-top lookups, so
+       no increase or compute lowering is decided in the two cycles after
+       it.
+     - ``table_write_while_stopping``, which fails without the fix.
