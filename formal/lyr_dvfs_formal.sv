@@ -16,6 +16,7 @@ module lyr_dvfs_formal
     input logic                           enable,
     input logic                           safe_req,
     input logic                           fault_clear,
+    input logic                           table_write,
     input cfg_dvfs_t                      dvfs_cfg,
     input cfg_arb_t                       arb_cfg,
     input vf_table_t [     NUM_RAILS-1:0] vf,
@@ -51,37 +52,27 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Configuration and tables start free. The active configuration changes
   // at a commit, which may fall in any cycle, so it is free in every cycle.
-  // The tables change only while the unit sees the controller disabled, in
-  // the two cycles before the change and after it. One APB write changes one
-  // table, at most every second cycle, and the unit sees an enable three
-  // cycles after the last table write at the earliest. With TABLES_WHILE_OFF
-  // the tables change only while the sequencer is off as well, after the
-  // safe point of a disable has been reached.
-  logic                      dvfs_off;
-  logic                      table_open;
-  logic                      table_open_q;
-  logic                      table_open_qq;
+  // A table changes only at the end of a table write's access cycle. The
+  // write is the APB transfer after the one that disabled the controller at
+  // the earliest, so the unit sees the controller disabled in its setup and
+  // access cycles and in the cycle after. One write changes one table, two
+  // writes are at least two cycles apart, and the unit sees an enable three
+  // cycles after a table change at the earliest.
+  logic                      table_write_q;
   logic                      vf_changed;
   logic                      safe_changed;
   logic                      changed_q;
   logic                      changed_qq;
+  logic                      enable_q;
   vf_table_t [NUM_RAILS-1:0] vf_q;
   cfg_safe_t                 safe_q;
-
-  assign dvfs_off = u_dvfs.off;
-
-`ifdef TABLES_WHILE_OFF
-  assign table_open = !enable && dvfs_off;
-`else
-  assign table_open = !enable;
-`endif
 
   assign vf_changed   = started_q && (vf != vf_q);
   assign safe_changed = started_q && (safe != safe_q);
 
   always_ff @(posedge clk) begin
-    table_open_q  <= table_open;
-    table_open_qq <= table_open_q;
+    table_write_q <= table_write;
+    enable_q      <= enable;
     vf_q          <= vf;
     safe_q        <= safe;
     changed_q     <= vf_changed || safe_changed;
@@ -90,15 +81,15 @@ module lyr_dvfs_formal
 
   always_comb begin
     if (started_q) begin
-      if (!(table_open && table_open_q && table_open_qq)) begin
-        assume (!vf_changed && !safe_changed);
+      if (vf_changed || safe_changed) begin
+        assume (table_write_q);
       end
       assume (!(vf_changed && safe_changed));
-      if (changed_q) begin
-        assume (!vf_changed && !safe_changed);
+      if (table_write) begin
+        assume (!enable && !enable_q && !table_write_q);
       end
-      if (enable) begin
-        assume (!changed_q && !changed_qq);
+      if (table_write_q || changed_q || changed_qq) begin
+        assume (!enable);
       end
     end
   end
@@ -130,7 +121,7 @@ module lyr_dvfs_formal
   assign cfg_bus.enable         = enable;
   assign cfg_bus.safe_req       = safe_req;
   assign cfg_bus.fault_clear    = fault_clear;
-  assign cfg_bus.table_write    = 1'b0;
+  assign cfg_bus.table_write    = table_write;
   assign cfg_bus.dvfs_cfg       = dvfs_cfg;
   assign cfg_bus.arb_cfg        = arb_cfg;
   assign cfg_bus.vf             = vf;
@@ -404,9 +395,9 @@ module lyr_dvfs_formal
 `ifdef CHECK_VOLTAGE_FIRST
   // Induction helpers: stage 1 of the floor lookup holds the compares of the
   // table of the cycle before, and stage 2 the fcodes of the table of the
-  // cycle before over the compares of the table two cycles before. The
-  // tables change only while the stages reload every cycle, so an older
-  // result was formed from the same table.
+  // cycle before over the compares of the table two cycles before. A table
+  // write empties both stages, and the tables change only after one, so an
+  // older result was formed from the same table.
   vf_table_t [NUM_RAILS-1:0] vf_qq;
 
   always_ff @(posedge clk) begin
@@ -433,6 +424,12 @@ module lyr_dvfs_formal
                         {1'b0, u_dvfs.u_fmax_floor.guard_q}) <= {1'b0, u_dvfs.u_fmax_floor.code_q};
     end
   end
+
+  h_floor_restart :
+  assert property (@(posedge clk)
+      !started_q || !rst_n || !table_write_q ||
+      (!u_dvfs.u_fmax_floor.stage1_valid_q && !u_dvfs.u_fmax_floor.stage1_new_q &&
+       !u_dvfs.u_fmax_floor.stage2_valid_q));
 
   h_floor_stage1 :
   assert property (@(posedge clk)
