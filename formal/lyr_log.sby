@@ -7,25 +7,33 @@ count_range
 no_write_full
 no_pop_empty
 no_loss
-slot_order
+queue_order
+drop_rule
+no_starve
 
 [options]
 mode prove
-slot_order: depth 3
+queue_order: depth 3
+drop_rule: depth 3
+no_starve: depth 3
 
 [engines]
 count_range: abc pdr
 no_write_full: abc pdr
 no_pop_empty: abc pdr
 no_loss: abc pdr
-slot_order: smtbmc yices
+queue_order: smtbmc yices
+drop_rule: smtbmc yices
+no_starve: smtbmc yices
 
 [script]
 count_range:   read_slang -D CHECK_COUNT_RANGE -f lyr_log.f --top lyr_log_formal
 no_write_full: read_slang -D CHECK_NO_WRITE_FULL -f lyr_log.f --top lyr_log_formal
 no_pop_empty:  read_slang -D CHECK_NO_POP_EMPTY -f lyr_log.f --top lyr_log_formal
 no_loss:       read_slang -D CHECK_NO_LOSS -D FREE_WRITES -G DEPTH=4 -f lyr_log.f --top lyr_log_formal
-slot_order:    read_slang -D CHECK_SLOT_ORDER -f lyr_log.f --top lyr_log_formal
+queue_order:   read_slang -D CHECK_QUEUE_ORDER -f lyr_log.f --top lyr_log_formal
+drop_rule:     read_slang -D CHECK_DROP_RULE -f lyr_log.f --top lyr_log_formal
+no_starve:     read_slang -D CHECK_NO_STARVE -f lyr_log.f --top lyr_log_formal
 prep -top lyr_log_formal
 
 [files]

@@ -5,7 +5,8 @@
 module lyr_log_formal
   import lyr_pkg::*;
 #(
-    parameter int unsigned DEPTH = 128
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned SRC_W = $clog2(NUM_EVENT_SRC)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module lyr_log_formal
     input logic                           read_start,
     input logic       [              1:0] read_sel,
     input logic                           track_pick,
+    input logic       [        SRC_W-1:0] track_source,
     input logic                           free_valid,
     input logic       [      EVENT_W-1:0] free_entry
 );
@@ -70,7 +72,17 @@ module lyr_log_formal
   logic                  overflow;
   logic [APB_DATA_W-1:0] read_data;
 
-  lyr_log_collect u_collect (
+  // Sources with a ready, as the log connects them
+  localparam logic [NUM_EVENT_SRC-1:0] READY_SOURCES =
+      NUM_EVENT_SRC'((1 << EVS_THERM) | (1 << EVS_DROOP) | (1 << EVS_DVFS));
+  localparam int unsigned QUEUE_DEPTH = 4;
+
+  logic [NUM_EVENT_SRC-1:0] ready;
+
+  lyr_log_collect #(
+      .DEPTH        (QUEUE_DEPTH),
+      .READY_SOURCES(READY_SOURCES)
+  ) u_collect (
       .clk        (clk),
       .rst_n      (rst_n),
       .events     (events),
@@ -81,6 +93,7 @@ module lyr_log_formal
       .write_grant(write_grant),
       .write_valid(write_valid),
       .write_entry(write_entry),
+      .ready      (ready),
       .drop_count (drop_count),
       .overflow   (overflow)
   );
@@ -167,39 +180,117 @@ module lyr_log_formal
   assign at_head = tracking_q && (ahead_q == '0) && read_start;
 
   // ==========================================================================
-  // Reference slots
+  // Reference queues
   // ==========================================================================
-  // Source s waits from the cycle after its event is stored until its entry
-  // is written. An event is dropped when the FIFO is full or its slot still
-  // waits and is not written in that cycle.
-  logic [NUM_EVENT_SRC-1:0] waiting_q;
-  logic [NUM_EVENT_SRC-1:0] written;
-  logic [NUM_EVENT_SRC-1:0] arrive;
-  logic [NUM_EVENT_SRC-1:0] store;
-  logic [              3:0] lowest;
-  logic [              3:0] source;
+  // Each source's queue is modelled by its level alone, from the events taken
+  // and the FIFO writes of that source. An event taken while its queue holds
+  // four events and is not written in that cycle is dropped.
+  typedef logic [2:0] queue_level_t;
 
-  assign source = write_entry[31:28];
+  logic         [NUM_EVENT_SRC-1:0] taken;
+  logic         [NUM_EVENT_SRC-1:0] arrive;
+  logic         [NUM_EVENT_SRC-1:0] written;
+  logic         [NUM_EVENT_SRC-1:0] drop;
+  logic         [NUM_EVENT_SRC-1:0] store;
+  queue_level_t [NUM_EVENT_SRC-1:0] queue_q;
+  logic         [    SRC_W-1:0]     source;
+  logic                             full_q;
+  logic                             after_reset_q;
+
+  assign source = SRC_W'(write_entry[31:28]);
 
   always_comb begin
-    lowest = '0;
-    for (int s = NUM_EVENT_SRC - 1; s >= 0; s--) begin
-      if (waiting_q[s]) begin
-        lowest = 4'(s);
-      end
-    end
     for (int s = 0; s < NUM_EVENT_SRC; s++) begin
-      written[s] = fifo_write && (source == 4'(s));
-      arrive[s]  = events[s].valid && mask[s] && !clear;
-      store[s]   = arrive[s] && (count_q != level_t'(DEPTH)) && (!waiting_q[s] || written[s]);
+      taken[s]   = events[s].valid && (ready[s] || !READY_SOURCES[s]);
+      arrive[s]  = taken[s] && mask[s] && !clear;
+      written[s] = fifo_write && (source == SRC_W'(s));
+      drop[s]    = arrive[s] && (queue_q[s] == queue_level_t'(QUEUE_DEPTH)) && !written[s];
+      store[s]   = arrive[s] && !drop[s];
     end
   end
 
   always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      if (!rst_n || clear) begin
+        queue_q[s] <= '0;
+      end else begin
+        queue_q[s] <= queue_q[s] + queue_level_t'(store[s]) - queue_level_t'(written[s]);
+      end
+    end
+    full_q        <= rst_n && (count_q == level_t'(DEPTH));
+    after_reset_q <= !rst_n;
+  end
+
+  // Expected drop count, saturating as LOG_DROP does
+  logic [  SRC_W:0] drop_number;
+  logic [COUNT_W:0] drop_sum;
+  count_t           drop_expect_q;
+
+  always_comb begin
+    drop_number = '0;
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      drop_number = drop_number + (SRC_W + 1)'(drop[s]);
+    end
+  end
+
+  assign drop_sum = {1'b0, drop_expect_q} + (COUNT_W + 1)'(drop_number);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_expect_q <= '0;
+    end else if (drop != '0) begin
+      drop_expect_q <= drop_sum[COUNT_W] ? '1 : drop_sum[COUNT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Tracked event
+  // ==========================================================================
+  // One stored event of the tracked source, picked freely, is followed until
+  // its FIFO write. The writes of that source before it are counted down
+  // from the events that were ahead of it in the queue.
+  logic                      event_tracking_q;
+  logic [     EVENT_W-1:0]   event_expect_q;
+  queue_level_t              event_ahead_q;
+  logic [     EVENT_W-1:0]   event_stored;
+
+  always_comb begin
+    event_stored = {timestamp, 4'(track_source), events[track_source].code,
+                    events[track_source].index, events[track_source].data};
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      waiting_q <= '0;
-    end else begin
-      waiting_q <= (waiting_q & ~written) | store;
+      event_tracking_q <= 1'b0;
+      event_ahead_q    <= '0;
+    end else if (!event_tracking_q) begin
+      if (store[track_source] && track_pick) begin
+        event_tracking_q <= 1'b1;
+        event_expect_q   <= event_stored;
+        event_ahead_q    <= queue_q[track_source] - queue_level_t'(written[track_source]);
+      end
+    end else if (written[track_source]) begin
+      if (event_ahead_q == '0) begin
+        event_tracking_q <= 1'b0;
+      end else begin
+        event_ahead_q <= event_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Waiting queues
+  // ==========================================================================
+  // Writes of other sources while a queue holds an event
+  logic [NUM_EVENT_SRC-1:0][3:0] others_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      if (!rst_n || clear || (queue_q[s] == '0) || written[s]) begin
+        others_q[s] <= '0;
+      end else if (fifo_write) begin
+        others_q[s] <= others_q[s] + 1'b1;
+      end
     end
   end
 
@@ -254,14 +345,103 @@ module lyr_log_formal
   assert property (@(posedge clk) !rst_n || !u_fifo.refill_q || !pop_due_q);
 `endif
 
-`ifdef CHECK_SLOT_ORDER
-  p_slot_order :
-  assert property (@(posedge clk)
-      !rst_n || !fifo_write || ((waiting_q != '0) && (source == lowest)));
+`ifdef CHECK_QUEUE_ORDER
+  logic [SRC_W-1:0] track_source_q;
 
-  // Induction helpers: the reference slots and count match the design's
-  h_slots :
-  assert property (@(posedge clk) !rst_n || (waiting_q == u_collect.pending_q));
+  always_ff @(posedge clk) begin
+    track_source_q <= track_source;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (track_source == track_source_q);
+    end
+  end
+
+  p_queue_order :
+  assert property (@(posedge clk)
+      !rst_n || !(event_tracking_q && written[track_source] && (event_ahead_q == '0)) ||
+      (write_entry == event_expect_q));
+
+  // Induction helpers: the reference levels are the design's, the tracked
+  // event sits in its queue behind the entries ahead of it, and each write
+  // reads the head of its queue
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_queue
+    h_level :
+    assert property (@(posedge clk) !rst_n || (4'(queue_q[s]) == 4'(u_collect.level_q[s])));
+
+    h_pointers :
+    assert property (@(posedge clk)
+        !rst_n || (2'(u_collect.tail_q[s] - u_collect.head_q[s]) == queue_q[s][1:0]));
+
+    h_level_bound :
+    assert property (@(posedge clk) !rst_n || (queue_q[s] <= queue_level_t'(QUEUE_DEPTH)));
+  end
+
+  logic [1:0] tracked_slot;
+
+  assign tracked_slot = u_collect.head_q[track_source] + 2'(event_ahead_q);
+
+  h_tracked_inside :
+  assert property (@(posedge clk)
+      !rst_n || !event_tracking_q || (event_ahead_q < queue_q[track_source]));
+
+  h_tracked_held :
+  assert property (@(posedge clk)
+      !rst_n || !event_tracking_q ||
+      ({u_collect.slot_q[track_source][tracked_slot].timestamp, 4'(track_source),
+        u_collect.slot_q[track_source][tracked_slot].code,
+        u_collect.slot_q[track_source][tracked_slot].index,
+        u_collect.slot_q[track_source][tracked_slot].data} == event_expect_q));
+
+  h_count :
+  assert property (@(posedge clk) !rst_n || (count_q == u_fifo.level_q));
+`endif
+
+`ifdef CHECK_DROP_RULE
+  p_drop_count :
+  assert property (@(posedge clk) !rst_n || (drop_count == drop_expect_q));
+
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_drop
+    if (READY_SOURCES[s]) begin : g_ready
+      p_ready_rule :
+      assert property (@(posedge clk)
+          !rst_n || (after_reset_q ? !ready[s] :
+                     (ready[s] == ((queue_q[s] != queue_level_t'(QUEUE_DEPTH)) || full_q))));
+
+      p_ready_no_drop :
+      assert property (@(posedge clk) !rst_n || !drop[s] || full_q);
+    end
+
+    h_level :
+    assert property (@(posedge clk) !rst_n || (4'(queue_q[s]) == 4'(u_collect.level_q[s])));
+  end
+
+  h_count :
+  assert property (@(posedge clk) !rst_n || (count_q == u_fifo.level_q));
+`endif
+
+`ifdef CHECK_NO_STARVE
+  // A write is made whenever a queue holds an event and the FIFO can take it
+  p_work_conserving :
+  assert property (@(posedge clk)
+      !rst_n || (queue_q == '0) || (count_q == level_t'(DEPTH)) || clear ||
+      (pop_due_q && (count_q != level_t'(1))) || fifo_write);
+
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_wait
+    p_no_starve :
+    assert property (@(posedge clk) !rst_n || (others_q[s] <= 4'd7));
+
+    // Induction helper: every write of another source moves the round robin
+    // pointer closer to this queue
+    h_closer :
+    assert property (@(posedge clk)
+        !rst_n || (queue_q[s] == '0) ||
+        ((others_q[s] + 4'(SRC_W'(SRC_W'(s) - u_collect.last_q - 1'b1))) <= 4'd7));
+
+    h_level :
+    assert property (@(posedge clk) !rst_n || (4'(queue_q[s]) == 4'(u_collect.level_q[s])));
+  end
 
   h_count :
   assert property (@(posedge clk) !rst_n || (count_q == u_fifo.level_q));

@@ -42,7 +42,11 @@ module lyr_log_sva
     input logic [NUM_EVENT_SRC-1:0] source_ready,
     input logic [NUM_EVENT_SRC-1:0] ready_sources,
     input logic [              2:0] last,
-    input logic                     full
+    input logic                     full,
+    input event_t     [NUM_EVENT_SRC-1:0] source_event,
+    input logic       [NUM_EVENT_SRC-1:0] mask,
+    input timestamp_t                     timestamp,
+    input count_t                         drop_count
 );
 
   // verilog_format: off
@@ -252,6 +256,94 @@ module lyr_log_sva
   else $error("collector holds events and the FIFO has room, but nothing is written");
 
   // --------------------------------------------------------------------------
+  // Collector: entries and drops against a reference queue per source
+  // --------------------------------------------------------------------------
+  // The reference takes an event when its source presents it and, for a
+  // source with a ready, the ready is high. It drops the event when the
+  // queue holds four events that are not written in that cycle.
+  logic   [EVENT_W-1:0] expected_entry[NUM_EVENT_SRC][$];
+  logic   [EVENT_W-1:0] expected_head;
+  logic                 expected_known;
+  logic                 after_reset;
+  count_t               drop_expected;
+  int unsigned          drop_number;
+  logic   [        3:0] entry_source;
+
+  assign entry_source = write_entry[31:28];
+
+  always_comb begin
+    expected_known = 1'b0;
+    expected_head  = '0;
+    if ((entry_source < 4'(NUM_EVENT_SRC)) && (expected_entry[entry_source[2:0]].size() != 0)) begin
+      expected_known = 1'b1;
+      expected_head  = expected_entry[entry_source[2:0]][0];
+    end
+  end
+
+  logic [NUM_EVENT_SRC-1:0] taken;
+  logic [NUM_EVENT_SRC-1:0] leave;
+  logic [NUM_EVENT_SRC-1:0] drop_expected_now;
+
+  always_comb begin
+    drop_number = 0;
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      taken[s] = source_event[s].valid && mask[s] && !clear_events &&
+                 (source_ready[s] || !ready_sources[s]);
+      leave[s] = fifo_write && (entry_source == 4'(s));
+      drop_expected_now[s] = taken[s] && (expected_entry[s].size() == QUEUE_DEPTH) && !leave[s];
+      drop_number += int'(drop_expected_now[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset   <= 1'b1;
+      drop_expected <= '0;
+      for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+        expected_entry[s].delete();
+      end
+    end else begin
+      after_reset <= 1'b0;
+      for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+        if (clear_events) begin
+          expected_entry[s].delete();
+        end else begin
+          if (taken[s] && !drop_expected_now[s]) begin
+            expected_entry[s].push_back({timestamp, 4'(s), source_event[s].code,
+                                         source_event[s].index, source_event[s].data});
+          end
+          if (leave[s] && (expected_entry[s].size() != 0)) begin
+            void'(expected_entry[s].pop_front());
+          end
+        end
+      end
+      if ((32'(drop_expected) + drop_number) > 32'hFFFF) begin
+        drop_expected <= '1;
+      end else begin
+        drop_expected <= drop_expected + count_t'(drop_number);
+      end
+    end
+  end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_write |-> (expected_known && (write_entry == expected_head)))
+  else $error("source %0d wrote %h where its next event is %h", entry_source, write_entry,
+              expected_head);
+
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_count == drop_expected)
+  else $error("LOG_DROP %0d where the queue rule gives %0d", drop_count, drop_expected);
+
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_ready
+    a_ready_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ready_sources[s] |-> (source_ready[s] == (!after_reset &&
+                            ((expected_entry[s].size() < QUEUE_DEPTH) || full_before))))
+    else $error("ready of source %0d is %0d against the queue rule", s, source_ready[s]);
+  end
+
+  // --------------------------------------------------------------------------
   // Collector: round robin from the source after the last one written
   // --------------------------------------------------------------------------
   logic [              3:0] written_source;
@@ -330,5 +422,9 @@ bind lyr_log lyr_log_sva u_sva (
     .source_ready  (u_collect.ready_q),
     .ready_sources (u_collect.READY_SOURCES),
     .last          (u_collect.last_q),
-    .full          (fifo_full)
+    .full          (fifo_full),
+    .source_event  (source_event),
+    .mask          (cfg.log_cfg.event_mask[NUM_EVENT_SRC-1:0]),
+    .timestamp     (tick.timestamp),
+    .drop_count    (stat.log_drop_count)
 );
