@@ -8,9 +8,10 @@ Each mutant is applied to a copy of rtl/ in <build>/<id>/ and its named test
 runs there through `make regress`. Killed means the test failed. A build
 error, a lost line or a wall-clock timeout is no kill and is shown as such.
 
-A mutant listed in the equivalence table is not simulated. An eqy proof
-compares the unchanged sources (gold) with the copy (gate) instead, and only
-a complete pass counts. A failed or undecided proof, a timeout or a missing
+A mutant listed in the equivalence table is not simulated. An eqy proof, or
+an sby miter where eqy's partitions cannot hold the argument, compares the
+unchanged sources (gold) with the copy (gate) instead, and only a complete
+pass counts. A failed or undecided proof, a timeout or a missing
 tool fails the run.
 
 The run fails on any mutant that is not killed, not proved equivalent and not
@@ -31,6 +32,7 @@ from mutant_draw import read_table, write_table  # noqa: E402
 
 MAX_WAIVERS = 2
 EQY = os.environ.get("EQY", "eqy")
+SBY = os.environ.get("SBY", "sby")
 
 
 def read_waivers(path):
@@ -58,7 +60,7 @@ def read_equivalent(path, known):
             continue
         words = [w.strip() for w in line.split("\t")]
         if len(words) != 3 or not all(words):
-            sys.exit(f"{path}:{number}: a row needs '<id><TAB><reason><TAB><eqy config>'")
+            sys.exit(f"{path}:{number}: a row needs '<id><TAB><reason><TAB><config>'")
         name, reason, config = words
         if name not in known:
             sys.exit(f"{path}:{number}: {name} is not in the mutant table")
@@ -69,9 +71,14 @@ def read_equivalent(path, known):
 
 
 def run_proof(root, config, jobs, timeout):
-    """Prove the copy in root equal to the sources with eqy; return (result, reason)."""
-    if shutil.which(EQY) is None:
-        return "NO-TOOL", f"{EQY} not found"
+    """Prove the copy in root equal to the sources; return (result, reason).
+
+    An eqy config is run by eqy. An sby config holds its own miter and is run
+    by SymbiYosys, which must end in a pass.
+    """
+    tool = SBY if config.suffix == ".sby" else EQY
+    if shutil.which(tool) is None:
+        return "NO-TOOL", f"{tool} not found"
 
     # The configs read gold/ and gate/ relative to the working folder
     place = root / "eqy"
@@ -79,6 +86,8 @@ def run_proof(root, config, jobs, timeout):
     place.mkdir()
     (place / "gold").symlink_to(Path(".").resolve())
     (place / "gate").symlink_to(root.resolve())
+    if tool == SBY:
+        return run_sby_proof(place, config, timeout)
 
     # eqy runs its partitions through make, so a timeout ends the whole group
     command = [EQY, "-f", "-j", str(jobs), "-d", "proof", str(config)]
@@ -96,6 +105,29 @@ def run_proof(root, config, jobs, timeout):
     if "DONE (FAIL" in log:
         return "NOT-PROVED", f"failed or undecided partitions, see {place / 'eqy.log'}"
     return "NO-RESULT", f"eqy exit {process.returncode}, see {place / 'eqy.log'}"
+
+
+def run_sby_proof(place, config, timeout):
+    """Run an sby miter from a copy beside gold/ and gate/."""
+    local = place / config.name
+    shutil.copy(config, local)
+    command = [SBY, "-f", "-d", "proof", local.name]
+    with subprocess.Popen(command, cwd=place, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, start_new_session=True) as process:
+        try:
+            log, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return "TIMEOUT", f"no answer in {timeout} s"
+    (place / "sby.log").write_text(log)
+    status = place / "proof" / "status"
+    words = status.read_text().split() if status.is_file() else []
+    if process.returncode == 0 and words[:1] == ["PASS"]:
+        return "PROVED", ""
+    if words[:1] in (["FAIL"], ["UNKNOWN"]):
+        return "NOT-PROVED", f"proof {words[0].lower()}, see {place / 'sby.log'}"
+    return "NO-RESULT", f"sby exit {process.returncode}, see {place / 'sby.log'}"
 
 
 def run_test(root, test, build, timeout):
@@ -167,7 +199,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600, help="wall seconds per test")
-    parser.add_argument("--proof-timeout", type=int, default=300, help="wall seconds per proof")
+    parser.add_argument("--proof-timeout", type=int, default=900, help="wall seconds per proof")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
