@@ -5,10 +5,11 @@
 """Add mutants for the named units to the mutant table.
 
 A line is picked with `shuf -n 1 --random-source=FILE`, where FILE holds bytes
-derived from the seed, so the same seed and sources give the same draw. Draws
-alternate between control lines (if, case, state) and datapath lines. Rows
-are only added; mutant_run.py --prune removes rows that no longer build or
-whose line is gone.
+derived from the seed, so the same seed and sources give the same draw. Each
+draw takes the kind, control lines (if, case, state) or datapath lines, that
+has fewer rows in the whole table, so the table stays half control. Rows are
+only added; mutant_run.py --prune removes rows that no longer build or whose
+line is gone.
 """
 
 import argparse
@@ -146,6 +147,9 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--units", required=True, help="unit names, as in rtl/lyr_<unit>.sv")
     parser.add_argument("--count", type=int, default=4, help="rows wanted per unit")
+    parser.add_argument("--add", type=int,
+                        help="rows to add per unit, whatever the unit holds (overrides --count)")
+    parser.add_argument("--files", help="draw only from these sources of the unit")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--filelist", default="rtl/lyr_pmc.f")
     parser.add_argument("--test", help="'<tb_top> <test> <seed>' that should catch the mutants")
@@ -159,15 +163,23 @@ def main():
         files = unit_files(unit, args.filelist)
         if not files:
             sys.exit(f"mutant_draw: no source of unit {unit} in {args.filelist}")
+        if args.files:
+            wanted = args.files.split()
+            stray = [f for f in wanted if f not in files]
+            if stray:
+                sys.exit(f"mutant_draw: {' '.join(stray)} is no source of unit {unit}")
+            files = wanted
         pool = candidates(files)
         if not pool:
             sys.exit(f"mutant_draw: no line of unit {unit} has an operator to change")
         test = args.test or DEFAULT_TEST.get(unit, "tb smoke 1")
         have = [r for r in rows if r["unit"] == unit]
+        wanted_rows = len(have) + args.add if args.add is not None else args.count
         draw = 0
-        while len(have) < args.count and draw < 50 * args.count:
-            # A failed draw retries the same kind, so a unit's rows alternate
-            kind = "control" if len(have) % 2 == 0 else "datapath"
+        while len(have) < wanted_rows and draw < 50 * wanted_rows:
+            # A failed draw retries the same kind
+            control = sum(1 for r in rows if r["kind"] == "control")
+            kind = "control" if 2 * control <= len(rows) else "datapath"
             draw += 1
             choice = [c for c in pool if c[3] == kind] or pool
             source = seed_file(Path(args.work), f"{args.seed}:{unit}:{len(have)}:{draw}")
