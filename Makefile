@@ -37,7 +37,7 @@ include tools/flow.mk
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all lint test vtest elab synth coverage mutants mutant-draw clean tools-check
+.PHONY: all lint test vtest elab synth coverage mutants mutant-draw mutant-prune clean tools-check
 
 all: lint test elab
 
@@ -54,9 +54,12 @@ synth: synth-run
 coverage: coverage-run
 
 # New rows that do not build leave the table again in the pruning run
+# The drawn rows are committed before they run, so the draw runs nothing
 mutant-draw:
 	$(PYTHON) scripts/mutant_draw.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
 	  --count $(MUTANT_COUNT) --seed $(MUTANT_SEED) --filelist $(RTL_F)
+
+mutant-prune:
 	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
 	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --prune
 
