@@ -34,6 +34,10 @@ module lyr_proxy_flat
     input logic      [NUM_RAILS-1:0] rail_busy,
     input temp_t     [NUM_ZONES-1:0] zone_temp,
 
+    // Climber's rail estimate request
+    input logic         est_req,
+    input vcode_t [1:0] est_vcode,
+
     // Proxy outputs
     output logic                    rail_est_valid,
     output pwr_t                    rail_est,
@@ -43,6 +47,8 @@ module lyr_proxy_flat
     output logic                    cal_frozen,
     output logic                    scale_at_min,
     output logic                    scale_at_max,
+    output logic                    est_valid,
+    output pwr_t   [1:0]            est_rail,
     output irq_vec_t                irq_proxy,
     output count_t                  overrun_count,
     output event_t                  ev_proxy
@@ -74,6 +80,8 @@ module lyr_proxy_flat
   assign dvfs_bus.vcode_out   = vcode_out;
   assign dvfs_bus.rail_busy   = rail_busy;
   assign therm_bus.zone_temp  = zone_temp;
+  assign proxy_bus.est_req    = est_req;
+  assign proxy_bus.est_vcode  = est_vcode;
 
   lyr_proxy u_proxy (
       .clk      (clk),
@@ -99,7 +107,7 @@ module lyr_proxy_flat
 
   assign vfrac_used = (u_proxy.vpoint_q == 3'd7) ? '0 : u_proxy.vfrac_q;
   assign tfrac_used = (u_proxy.tpoint_q == 3'd7) ? '0 : u_proxy.tfrac_q;
-  assign op_b_used  = (u_proxy.op_a_q == '0) ? '0 : u_proxy.op_b_q;
+  assign op_b_used  = (u_proxy.u_mul.op_a_q == '0) ? '0 : u_proxy.u_mul.op_b_q;
 
   // Outputs
   assign rail_est_valid = proxy_bus.rail_est_valid;
@@ -110,6 +118,8 @@ module lyr_proxy_flat
   assign cal_frozen     = proxy_bus.cal_frozen;
   assign scale_at_min   = proxy_bus.scale_at_min;
   assign scale_at_max   = proxy_bus.scale_at_max;
+  assign est_valid      = proxy_bus.est_valid;
+  assign est_rail       = proxy_bus.est_rail;
   assign irq_proxy      = stat_bus.irq_proxy;
   assign overrun_count  = stat_bus.overrun_count;
   assign ev_proxy       = event_bus.ev_proxy;
