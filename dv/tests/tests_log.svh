@@ -986,6 +986,44 @@ task automatic test_log_pop_meets_write();
 endtask
 
 // ----------------------------------------------------------------------------
+// Event clear meeting the write of an event
+// ----------------------------------------------------------------------------
+// An event is presented from the setup cycle of a LOG_CLEAR write to seven
+// cycles after it, so that arrivals before, at and after the clear pulse are
+// each checked against the model. One entry is popped first, so that the RAM
+// read register holds an older event that a wrong head load would show.
+task automatic test_log_clear_meets_write();
+  logic [31:0] data;
+  int          popped;
+
+  set_max_cycles(600_000);
+  log_reset();
+  log_force_events();
+  for (int delay = 0; delay <= 7; delay++) begin
+    logic [NUM_EVENT_SRC-1:0] batches[$];
+    repeat (3) batches.push_back(8'h01);
+    log_present(batches);
+    wait_cycles(4);
+    log_read_ok(ADDR_LOG_FIFO_HIGH, data);
+    wait_cycles(4);
+
+    batches.delete();
+    repeat (delay) batches.push_back(8'h00);
+    batches.push_back(8'h01);
+    fork
+      log_clear(3'(1 << LOG_CLEAR_EVENTS));
+      log_present(batches);
+    join
+    wait_cycles(4);
+    log_read_ok(ADDR_LOG_FIFO_LOW, data);
+    log_read_ok(ADDR_LOG_FIFO_HIGH, data);
+    log_drain(popped);
+  end
+  log_release_events();
+  log_finish(32);
+endtask
+
+// ----------------------------------------------------------------------------
 // Reads with wait states under heavy event traffic
 // ----------------------------------------------------------------------------
 task automatic test_log_apb_traffic();
@@ -1253,6 +1291,7 @@ task automatic run_log_test(input string name, output bit found);
     "log_reset_traffic":    test_log_reset_traffic();
     "log_window_errors":    test_log_window_errors();
     "log_pop_meets_write":  test_log_pop_meets_write();
+    "log_clear_meets_write": test_log_clear_meets_write();
     "log_random_1":         test_log_random();
     default:                found = 1'b0;
   endcase
