@@ -7,6 +7,8 @@
 Each mutant is applied to a copy of rtl/ in <build>/<id>/ and its named test
 runs there through `make regress`. Killed means the test failed. A build
 error, a lost line or a wall-clock timeout is no kill and is shown as such.
+Every named test runs first on the unchanged sources, and a mutant whose test
+fails there is not judged and fails the run.
 
 A mutant listed in the equivalence table is not simulated. An eqy proof, or
 an sby miter where eqy's partitions cannot hold the argument, compares the
@@ -216,12 +218,16 @@ def main():
     tested = [r for r in selected if r["id"] not in equivalent]
 
     # The named tests must pass on the unchanged sources first
-    for test in sorted({r["test"] for r in tested}):
-        result, reason = run_test(Path(".").resolve(), test,
-                                  work / "reference" / test.replace(" ", "."), args.timeout)
-        if result != "PASS":
-            sys.exit(f"mutant_run: '{test}' does not pass on the unchanged sources "
-                     f"({result} {reason}), so no mutant can be judged")
+    references = sorted({r["test"] for r in tested})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(
+            lambda t: run_test(Path(".").resolve(), t, work / "reference" / t.replace(" ", "."),
+                               args.timeout), references))
+    # A row whose test fails there cannot be judged, and counts against the run
+    broken = {t for t, r in zip(references, results) if r[0] != "PASS"}
+    for test, (result, reason) in zip(references, results):
+        if test in broken:
+            print(f"mutant_run: '{test}' does not pass on the unchanged sources ({result} {reason})")
 
     # Proofs one at a time, each spread over all jobs by eqy
     outcomes = {}
@@ -233,9 +239,13 @@ def main():
             outcomes[row["id"]] = run_proof(root, equivalent[row["id"]][1], args.jobs,
                                             args.proof_timeout)
 
+    for row in tested:
+        if row["test"] in broken:
+            outcomes[row["id"]] = ("NO-RESULT", "the test fails on the unchanged sources")
+    runnable = [r for r in tested if r["test"] not in broken]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = pool.map(lambda r: judge(r, work, args.timeout), tested)
-        outcomes.update(zip((r["id"] for r in tested), results))
+        results = pool.map(lambda r: judge(r, work, args.timeout), runnable)
+        outcomes.update(zip((r["id"] for r in runnable), results))
     outcomes = [outcomes[r["id"]] for r in selected]
 
     width = max(len(f"{r['file']}:{r['line']}") for r in selected)
