@@ -190,15 +190,20 @@ module lyr_dvfs_rail
   // Timeout
   // --------------------------------------------------------------------------
   // The code distance is multiplied in the issue cycle and added to the base
-  // in the next, which delays the start of the count by one cycle.
+  // in the next, which delays the start of the count by one cycle. The
+  // product is read only after an issue and no new one comes while a command
+  // is open, so it is loaded whenever the rail could move. A lowering that
+  // waits for the clusters then keeps its check off this path.
   logic [VCODE_W-1:0] distance;
+  logic               product_load;
 
-  assign distance = raise ? (target - ack_code_q) : (ack_code_q - target);
+  assign distance     = raise ? (target - ack_code_q) : (ack_code_q - target);
+  assign product_load = can_issue && (raise || lower);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       product_q <= '0;
-    end else if (issue) begin
+    end else if (product_load) begin
       product_q <= distance * tmo_code;
     end
   end
