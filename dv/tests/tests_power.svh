@@ -1214,6 +1214,17 @@ bit pwr_budget_cut;
 
 initial pwr_budget_cut = 1'b0;
 
+// The flag moves on the falling edge of the present cycle, half a cycle clear
+// of the edge at which the limiter samples it
+task automatic pwr_budget_set(input bit value);
+  fork
+    begin
+      @(negedge clk);
+      pwr_budget_cut = value;
+    end
+  join_none
+endtask
+
 task automatic test_lambda_budget_cut();
   power_config settings;
   int          period;
@@ -1249,9 +1260,9 @@ task automatic test_lambda_budget_cut();
   sampled = 1'b0;
   for (int k = 0; k <= 24; k++) begin
     mode = (k >= 24) ? 0 : (k < 4) ? 1 : (k < 8) ? 0 : $urandom_range(3);
-    pwr_budget_cut <= (mode == 1) || (mode == 3);
+    pwr_budget_set((mode == 1) || (mode == 3));
     @(posedge clk);
-    if (mode == 3) pwr_budget_cut <= 1'b0;
+    if (mode == 3) pwr_budget_set(1'b0);
 
     // The model has taken the tick by the second cycle after it
     @(posedge clk);
@@ -1276,14 +1287,14 @@ task automatic test_lambda_budget_cut();
     if (k == 24) break;
 
     // Now at the start of the tick cycle
-    if (mode == 2) pwr_budget_cut <= 1'b1;
+    // A pulse in the tick cycle alone is cleared by the next pass
+    if (mode == 2) pwr_budget_set(1'b1);
     @(posedge clk);
-    if (mode == 2) pwr_budget_cut <= 1'b0;
     if (u_dut.tick_bus.epoch_tick !== 1'b1) error("epoch tick not where expected");
     sampled = (mode == 1) || (mode == 2);
   end
 
-  pwr_budget_cut <= 1'b0;
+  pwr_budget_set(1'b0);
   @(posedge clk);
   release u_dut.climb_bus.budget_cut;
   note($sformatf("lambda rose at %0d of 24 ticks", rises));
