@@ -62,6 +62,9 @@ module lyr_proxy
   localparam step_t ST_WRITE    = 8'd209;
   localparam step_t ST_LAST     = 8'd209;
 
+  // A rail estimate pass replays steps 1 to 8 and the cluster slots
+  localparam step_t ST_PASS_LAST = 8'd203;
+
   // Offsets within the eight-cycle slot of a cluster. A product issued at
   // offset n is read at n + 3.
   localparam step_t OFF_TPOINT  = 8'd0;
@@ -118,21 +121,30 @@ module lyr_proxy
     return (b >= a) ? (b - a) : (a - b);
   endfunction
 
-  // One interpolation, truncated toward its first point
-  function automatic leak_t lerp(input leak_t a, input leak_t b, input leak_t part);
-    return (b >= a) ? (a + part) : (a - part);
+  // One interpolation, truncated toward its first point. The direction is
+  // registered with the product, so that no compare sits in front of the add.
+  function automatic leak_t lerp(input leak_t a, input logic up, input leak_t part);
+    return up ? (a + part) : (a - part);
   endfunction
 
   // ==========================================================================
   // Round sequencer
   // ==========================================================================
-  step_t step_q;
-  logic  start;
-  logic  en_step;
+  step_t  step_q;
+  logic   start;
+  logic   en_step;
+  logic   round_last;
+  logic   pass_last;
+  logic   est_pending;
+  logic   est_running;
+  logic   est_pass;
+  vcode_t est_pass_vcode;
 
   // A tick that finds a round running is skipped
-  assign start   = tick.us_tick && (step_q == '0);
-  assign en_step = start || (step_q != '0);
+  assign start      = tick.us_tick && (step_q == '0);
+  assign en_step    = start || (step_q != '0);
+  assign round_last = (step_q == ST_LAST);
+  assign pass_last  = est_running && (step_q == ST_PASS_LAST);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,8 +152,12 @@ module lyr_proxy
     end else if (en_step) begin
       if (start) begin
         step_q <= 8'd1;
-      end else if (step_q == ST_LAST) begin
-        step_q <= '0;
+      end else if (round_last) begin
+        step_q <= est_pending ? 8'd1 : 8'd0;
+      end else if (est_running && (step_q == ST_Q)) begin
+        step_q <= ST_CLUSTER;
+      end else if (pass_last) begin
+        step_q <= est_pass ? 8'd0 : 8'd1;
       end else begin
         step_q <= step_q + 8'd1;
       end
@@ -188,22 +204,42 @@ module lyr_proxy
   logic [CLUSTER_IDX_W-1:0] dyn_cluster;
   logic [NUM_CLUSTERS-1:0]  taken_q;
 
+  // The take is decoded a step ahead and registered, because the overrun
+  // count behind it needs the whole cycle. A round's step after ST_TAKE - 1
+  // is always the next one.
+  logic                     take_q;
+  logic [CLUSTER_IDX_W-1:0] take_cluster_q;
+  logic                     take_next;
+  step_t                    rel_before;
+
+  assign rel_before = step_q - (ST_TAKE - 8'd1);
+  assign take_next  = !est_running && (step_q >= ST_TAKE - 8'd1) &&
+                      (rel_before < step_t'(ACT_SPAN)) && (rel_before[ACT_IDX_W-1:0] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q         <= 1'b0;
+      take_cluster_q <= '0;
+    end else if (en_step) begin
+      take_q         <= take_next;
+      take_cluster_q <= rel_before[ACT_IDX_W+:CLUSTER_IDX_W];
+    end
+  end
+
+  assign take         = take_q;
+  assign take_cluster = take_cluster_q;
+
   always_comb begin
-    step_t rel_take;
     step_t rel_issue;
     step_t rel_dyn;
-    rel_take      = step_q - ST_TAKE;
     rel_issue     = step_q - ST_ISSUE;
     rel_dyn       = step_q - ST_DYN;
-    take_cluster  = rel_take[ACT_IDX_W+:CLUSTER_IDX_W];
     issue_cluster = rel_issue[ACT_IDX_W+:CLUSTER_IDX_W];
     issue_count   = rel_issue[ACT_IDX_W-1:0];
     dyn_cluster   = rel_dyn[ACT_IDX_W+:CLUSTER_IDX_W];
-    take          = (step_q >= ST_TAKE) && (rel_take < step_t'(ACT_SPAN)) &&
-                    (rel_take[ACT_IDX_W-1:0] == '0);
-    act_issue     = (step_q >= ST_ISSUE) && (rel_issue < step_t'(ACT_SPAN)) &&
+    act_issue     = !est_running && (step_q >= ST_ISSUE) && (rel_issue < step_t'(ACT_SPAN)) &&
                     taken_q[issue_cluster];
-    dyn_hit       = (step_q >= ST_DYN) && (rel_dyn < step_t'(ACT_SPAN)) &&
+    dyn_hit       = !est_running && (step_q >= ST_DYN) && (rel_dyn < step_t'(ACT_SPAN)) &&
                     (rel_dyn[ACT_IDX_W-1:0] == '0) && taken_q[dyn_cluster];
   end
 
@@ -278,24 +314,12 @@ module lyr_proxy
   // ==========================================================================
   // Shared multiplier
   // ==========================================================================
-  localparam int unsigned DIGIT_W   = 4;
-  localparam int unsigned NUM_PARTS = MUL_W / DIGIT_W;
-  localparam int unsigned PART_W    = MUL_W + DIGIT_W;
-
-  typedef logic [PART_W-1:0] part_t;
-
   logic     issue;
   operand_t operand_a;
   operand_t operand_b;
-  operand_t op_a_q;
-  operand_t op_b_q;
-  part_t    [NUM_PARTS-1:0] part_q;
-  product_t product_sum;
   product_t product_q;
-  logic     en_op;
-  logic     en_part;
-  logic     en_product;
-  logic     en_tag;
+  logic     product_activity;
+  logic     product_first;
 
   // Operands of later stages, declared ahead of the mux
   sample_t                           volt_q;
@@ -315,129 +339,64 @@ module lyr_proxy
 
   assign est_sum = {1'b0, p_q} + {1'b0, leak_q};
 
-  // The schedule gives each cycle at most one product
+  // The schedule gives each cycle at most one product, so the operands are
+  // merged by AND-OR rather than through a priority chain
+  localparam int unsigned NUM_SOURCES = 8;
+
+  logic     [NUM_SOURCES-1:0] source_hit;
+  operand_t [NUM_SOURCES-1:0] source_a;
+  operand_t [NUM_SOURCES-1:0] source_b;
+
+  assign source_hit = {
+    est_mul_hit,
+    lv_mul_hit,
+    p_mul_hit,
+    lb_mul_hit,
+    la_mul_hit,
+    act_issue,
+    (step_q == ST_SQUARE),
+    (step_q == ST_VMAP)
+  };
+
+  assign source_a[0] = est_running ? MUL_W'(est_pass_vcode) : MUL_W'(vcode_q);
+  assign source_b[0] = cfg.proxy_cfg.vmap_slope;
+  assign source_a[1] = {volt_q, 4'd0};
+  assign source_b[1] = {volt_q, 4'd0};
+  assign source_a[2] = batch[issue_count];
+  assign source_b[2] = cfg.act_weight[issue_count];
+  assign source_a[3] = abs_diff(corner_q[0], corner_q[1]);
+  assign source_b[3] = MUL_W'(tfrac_q);
+  assign source_a[4] = abs_diff(corner_q[2], corner_q[3]);
+  assign source_b[4] = MUL_W'(tfrac_q);
+  assign source_a[5] = dyn_q[p_mul_cluster];
+  assign source_b[5] = q_q;
+  assign source_a[6] = abs_diff(la_q, lb_q);
+  assign source_b[6] = MUL_W'(vfrac_q);
+  assign source_a[7] = est_sum[MUL_W-1:0];
+  assign source_b[7] = scale;
+
   always_comb begin
-    issue     = 1'b0;
+    issue     = |source_hit;
     operand_a = '0;
     operand_b = '0;
-    if (step_q == ST_VMAP) begin
-      issue     = 1'b1;
-      operand_a = MUL_W'(vcode_q);
-      operand_b = cfg.proxy_cfg.vmap_slope;
-    end
-    if (step_q == ST_SQUARE) begin
-      issue     = 1'b1;
-      operand_a = {volt_q, 4'd0};
-      operand_b = {volt_q, 4'd0};
-    end
-    if (act_issue) begin
-      issue     = 1'b1;
-      operand_a = batch[issue_count];
-      operand_b = cfg.act_weight[issue_count];
-    end
-    if (la_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(corner_q[0], corner_q[1]);
-      operand_b = MUL_W'(tfrac_q);
-    end
-    if (lb_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(corner_q[2], corner_q[3]);
-      operand_b = MUL_W'(tfrac_q);
-    end
-    if (p_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = dyn_q[p_mul_cluster];
-      operand_b = q_q;
-    end
-    if (lv_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = abs_diff(la_q, lb_q);
-      operand_b = MUL_W'(vfrac_q);
-    end
-    if (est_mul_hit) begin
-      issue     = 1'b1;
-      operand_a = est_sum[MUL_W-1:0];
-      operand_b = scale;
+    for (int n = 0; n < NUM_SOURCES; n++) begin
+      operand_a = operand_a | (source_hit[n] ? source_a[n] : '0);
+      operand_b = operand_b | (source_hit[n] ? source_b[n] : '0);
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Pipeline tags
-  // --------------------------------------------------------------------------
-  // Each product carries its valid flag and, for activity products, the
-  // accumulate flags, so that no step decode sits in front of the adders
-  typedef struct packed {
-    logic valid;
-    logic activity;
-    logic first;
-  } tag_t;
-
-  tag_t issue_tag;
-  tag_t op_tag_q;
-  tag_t part_tag_q;
-  tag_t product_tag_q;
-
-  assign issue_tag = '{valid: issue, activity: act_issue, first: act_issue && (issue_count == '0)};
-
-  assign en_tag = issue || op_tag_q.valid || part_tag_q.valid || product_tag_q.valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_tag_q      <= '0;
-      part_tag_q    <= '0;
-      product_tag_q <= '0;
-    end else if (en_tag) begin
-      op_tag_q      <= issue_tag;
-      part_tag_q    <= op_tag_q;
-      product_tag_q <= part_tag_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Operands, partial products, product
-  // --------------------------------------------------------------------------
-  // A full 16 x 16 product misses the cycle at the slow corner, so operand b
-  // is split into 4-bit digits and the partial products are added in the
-  // next step
-  assign en_op      = issue;
-  assign en_part    = op_tag_q.valid;
-  assign en_product = part_tag_q.valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_a_q <= '0;
-      op_b_q <= '0;
-    end else if (en_op) begin
-      op_a_q <= operand_a;
-      op_b_q <= operand_b;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      part_q <= '0;
-    end else if (en_part) begin
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        part_q[n] <= part_t'(op_a_q) * part_t'(op_b_q[n*DIGIT_W+:DIGIT_W]);
-      end
-    end
-  end
-
-  always_comb begin
-    product_sum = '0;
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      product_sum = product_sum + (PROD_W'(part_q[n]) << (n * DIGIT_W));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_q <= '0;
-    end else if (en_product) begin
-      product_q <= product_sum;
-    end
-  end
+  lyr_proxy_mul u_mul (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue           (issue),
+      .activity        (act_issue),
+      .first           (act_issue && (issue_count == '0)),
+      .operand_a       (operand_a),
+      .operand_b       (operand_b),
+      .product         (product_q),
+      .product_activity(product_activity),
+      .product_first   (product_first)
+  );
 
   // ==========================================================================
   // Voltage
@@ -458,7 +417,7 @@ module lyr_proxy
     if (!rst_n) begin
       volt_q <= '0;
     end else if (en_volt) begin
-      if (!stale_q) begin
+      if (!stale_q && !est_running) begin
         volt_q <= vmed_q;
       end else if (vmap_sum[MUL_W:SAMPLE_W] != '0) begin
         volt_q <= '1;
@@ -510,12 +469,12 @@ module lyr_proxy
   logic [ ACC_W-1:0] acc_shifted;
   operand_t          dyn_next;
 
-  assign en_acc   = product_tag_q.activity;
-  assign low_sum  = (product_tag_q.first ? (LOW_W + 1)'(0) : (LOW_W + 1)'(acc_low_q)) +
+  assign en_acc   = product_activity;
+  assign low_sum  = (product_first ? (LOW_W + 1)'(0) : (LOW_W + 1)'(acc_low_q)) +
                     (LOW_W + 1)'(product_q[LOW_W-1:0]);
-  assign high_sum = (product_tag_q.first ? HIGH_W'(0) : acc_high_q) +
+  assign high_sum = (product_first ? HIGH_W'(0) : acc_high_q) +
                     HIGH_W'(product_q[PROD_W-1:LOW_W]) +
-                    HIGH_W'(acc_carry_q && !product_tag_q.first);
+                    HIGH_W'(acc_carry_q && !product_first);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -598,19 +557,43 @@ module lyr_proxy
   logic en_p;
   logic en_leak;
   logic en_carry;
+  logic en_dir;
   logic carry_q;
+  logic la_up_q;
+  logic lb_up_q;
+  logic leak_up_q;
 
   assign en_la    = la_hit;
   assign en_lb    = lb_hit;
   assign en_p     = p_hit;
   assign en_leak  = leak_hit;
   assign en_carry = est_mul_hit;
+  assign en_dir   = la_mul_hit || lb_mul_hit || lv_mul_hit;
+
+  // Direction of each interpolation, taken as its product is issued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      la_up_q   <= 1'b0;
+      lb_up_q   <= 1'b0;
+      leak_up_q <= 1'b0;
+    end else if (en_dir) begin
+      if (la_mul_hit) begin
+        la_up_q <= (corner_q[1] >= corner_q[0]);
+      end
+      if (lb_mul_hit) begin
+        lb_up_q <= (corner_q[3] >= corner_q[2]);
+      end
+      if (lv_mul_hit) begin
+        leak_up_q <= (lb_q >= la_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       la_q <= '0;
     end else if (en_la) begin
-      la_q <= lerp(corner_q[0], corner_q[1], product_q[FRAC_W+:LEAK_W]);
+      la_q <= lerp(corner_q[0], la_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 
@@ -618,7 +601,7 @@ module lyr_proxy
     if (!rst_n) begin
       lb_q <= '0;
     end else if (en_lb) begin
-      lb_q <= lerp(corner_q[2], corner_q[3], product_q[FRAC_W+:LEAK_W]);
+      lb_q <= lerp(corner_q[2], lb_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 
@@ -634,7 +617,7 @@ module lyr_proxy
     if (!rst_n) begin
       leak_q <= '0;
     end else if (en_leak) begin
-      leak_q <= lerp(la_q, lb_q, product_q[FRAC_W+:LEAK_W]);
+      leak_q <= lerp(la_q, leak_up_q, product_q[FRAC_W+:LEAK_W]);
     end
   end
 
@@ -662,7 +645,7 @@ module lyr_proxy
   assign est_next = scaled[PROD_W] ? PWR_MAX : scaled[14+:PWR_W];
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_est
-    assign en_est[c] = est_hit && (est_cluster == CLUSTER_IDX_W'(c));
+    assign en_est[c] = est_hit && !est_running && (est_cluster == CLUSTER_IDX_W'(c));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -732,6 +715,31 @@ module lyr_proxy
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Rail estimates at requested codes
+  // --------------------------------------------------------------------------
+  logic         est_valid;
+  pwr_t [1:0]   est_rail;
+
+  lyr_proxy_est u_est (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .est_req    (proxy.est_req),
+      .est_vcode  (proxy.est_vcode),
+      .est_valid  (est_valid),
+      .est_rail   (est_rail),
+      .round_last (round_last),
+      .pass_last  (pass_last),
+      .pending    (est_pending),
+      .running    (est_running),
+      .pass       (est_pass),
+      .pass_vcode (est_pass_vcode),
+      .est_hit    (est_hit),
+      .est_cluster(est_cluster),
+      .est_value  (est_next),
+      .base_power (cfg.proxy_cfg.base_power)
+  );
+
   // ==========================================================================
   // Calibration
   // ==========================================================================
@@ -744,7 +752,7 @@ module lyr_proxy
   lyr_proxy_cal u_cal (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clamp      (step_q == ST_CLAMP),
+      .clamp      ((step_q == ST_CLAMP) && !est_running),
       .sample     (step_q == ST_SAMPLE),
       .compare    (step_q == ST_COMPARE),
       .form       (step_q == ST_FORM),
@@ -802,6 +810,8 @@ module lyr_proxy
   assign proxy.cal_frozen     = stale_q;
   assign proxy.scale_at_min   = scale_at_min;
   assign proxy.scale_at_max   = scale_at_max;
+  assign proxy.est_valid      = est_valid;
+  assign proxy.est_rail       = est_rail;
 
   // The unit runs whether or not the controller is enabled. The outstanding
   // code is taken whether or not its command is still in flight, and the
