@@ -38,10 +38,14 @@ rtl/lyr_proxy_event.sv
 rtl/lyr_proxy_est.sv
 rtl/lyr_proxy_mul.sv
 rtl/lyr_proxy.sv
+rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
 rtl/lyr_climb_grad.sv
+rtl/lyr_climb_level.sv
+rtl/lyr_climb_budget.sv
+rtl/lyr_climb_pair.sv
 rtl/lyr_climb.sv
 rtl/lyr_therm_sensor.sv
 rtl/lyr_therm_zone.sv

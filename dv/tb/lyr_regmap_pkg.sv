@@ -275,7 +275,7 @@ package lyr_regmap_pkg;
   localparam int unsigned PROXY_DYN_SHIFT_LSB = 0;
   localparam int unsigned PROXY_DYN_CAL_DEAD_LSB = 16;
 
-  localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0008;
+  localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0004;
   localparam logic [31:0] CLIMB_CFG3_MASK = 32'h0000_000F;
 
   // Read-only words of the droop, thermal, climber and proxy units
@@ -283,8 +283,8 @@ package lyr_regmap_pkg;
   localparam logic [31:0] THROTTLE_MASK = 32'h00FF_FFFF;
   localparam logic [31:0] THERM_STATUS_MASK = 32'hFFFF_01FF;
   localparam logic [31:0] THERM_CEIL_RESET = 32'hFFFF_FFFF;
-  localparam logic [31:0] CLIMB_STATUS_MASK = 32'h01FF_FFFF;
-  localparam logic [31:0] CLIMB_PAIRS_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] CLIMB_STATUS_MASK = 32'hFFFF_FFFF;
+  localparam logic [31:0] CLIMB_PAIRS_MASK = 32'h1F07_FFFF;
   localparam logic [31:0] PROXY_STATUS_MASK = 32'h0000_0007;
   localparam logic [31:0] PROXY_CLUSTER_MASK = 32'h0003_FFFF;
   localparam logic [31:0] LOG_CLEAR_MASK = 32'h0000_0007;

@@ -10,8 +10,6 @@ module tb_climb;
 
   localparam real HALF_PERIOD_NS = 1.25;
   localparam int CYCLES_PER_US = 100;
-  localparam int EPOCH_US = 10;
-  localparam int PROXY_OFFSET = 30;
   localparam int UNIT_SAFE_FCODE = 16;
 
   // --------------------------------------------------------------------------
@@ -99,7 +97,18 @@ module tb_climb;
   bit          safe_value;
   cfg_climb_t  staged_climb;
   cfg_arb_t    staged_arb;
+  cfg_limit_t  staged_limit;
   bit          commit_request;
+  int          epoch_us;
+  int          proxy_offset;
+  bit          proxy_drops;
+  int          power_noise;
+  bit          est_silent;
+  bit          est_spurious;
+  int          est_latency_min;
+  int          est_latency_max;
+  int          uncore_power;
+  int          rail_lag;
 
   // --------------------------------------------------------------------------
   // Timebase and commit
@@ -122,7 +131,7 @@ module tb_climb;
     end else begin
       next_cycle = (cycle_in_us == CYCLES_PER_US - 1) ? 0 : cycle_in_us + 1;
       tick_next  = (next_cycle == CYCLES_PER_US - 1);
-      epoch_next = tick_next && (us_in_epoch + 1 == EPOCH_US);
+      epoch_next = tick_next && (us_in_epoch + 1 >= epoch_us);
       cycle_in_us         <= next_cycle;
       tick_bus.us_tick    <= tick_next;
       tick_bus.epoch_tick <= epoch_next;
@@ -137,6 +146,7 @@ module tb_climb;
       if (cfg_bus.commit) begin
         cfg_bus.climb_cfg <= staged_climb;
         cfg_bus.arb_cfg   <= staged_arb;
+        cfg_bus.limit_cfg <= staged_limit;
         commit_request = 1'b0;
       end
     end
@@ -192,11 +202,11 @@ module tb_climb;
 
     proxy_bus.rail_est_valid <= 1'b0;
     proxy_bus.cluster_valid  <= '0;
-    if (cycle_in_us == PROXY_OFFSET) begin
+    if (cycle_in_us == proxy_offset && !(proxy_drops && $urandom_range(15) == 0)) begin
       sum = 500;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         code = longint'(dvfs_bus.fcode_ack[c]);
-        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(3);
+        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(power_noise);
         if (code > PWR_MAX) code = PWR_MAX;
         proxy_bus.cluster_pwr[c] <= pwr_t'(code);
         sum += code;
@@ -206,6 +216,8 @@ module tb_climb;
       proxy_bus.cluster_valid  <= '1;
     end
 
+    limit_bus.total_pwr  <= pwr_t'(((int'(proxy_bus.rail_est) + uncore_power) > PWR_MAX) ?
+                                   PWR_MAX : int'(proxy_bus.rail_est) + uncore_power);
     limit_bus.ceiling    <= fcode_t'(ceiling_value);
     limit_bus.ceil_active <= (ceiling_value != 255);
     limit_bus.lambda     <= lambda_t'(lambda_value);
@@ -220,6 +232,139 @@ module tb_climb;
     dvfs_bus.safe_active <= safe_value;
   end
 
+
+  // --------------------------------------------------------------------------
+  // Held codes, compute rail and rail estimates
+  // --------------------------------------------------------------------------
+  // A cluster in transition counts at the higher of its two codes.
+  int rail_target;
+  int rail_wait;
+  int est_wait;
+  int est_codes [2];
+
+  function automatic int table_entry(input int code);
+    int top;
+    top = -1;
+    for (int i = 0; i < VF_ENTRIES; i++) begin
+      if (int'(cfg_bus.vf[RAIL_COMPUTE][i].vcode) + int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]) <= 255)
+      begin
+        top = i;
+        if (int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) >= code) return i;
+      end
+    end
+    return top;
+  endfunction
+
+  // Rail power at a compute voltage code, from the present acknowledged codes
+  function automatic int rail_estimate(input int vcode);
+    longint sum;
+    longint volts;
+    volts = longint'(vcode);
+    sum   = 500 + (volts * volts) / 64;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sum += (longint'(dvfs_bus.fcode_ack[c]) * weight[c] * volts * volts) >> 16;
+    end
+    return (sum > PWR_MAX) ? PWR_MAX : int'(sum);
+  endfunction
+
+  // Estimates are skewed on request, the higher code answered low, as a
+  // stale proxy may
+  bit est_inverted;
+  bit est_on_edge;
+  int est_stretch;
+  int edge_answers [2][2];
+
+  task automatic answer_estimates();
+    int     first;
+    int     second;
+    longint gain;
+    longint weight;
+    bit     up;
+    int     side;
+    first  = rail_estimate(est_codes[0]);
+    second = rail_estimate(est_codes[1]);
+    second = first + (second - first) * est_stretch;
+    if (second < 0) second = 0;
+
+    // On the edge the rail weight T_R equals the crossing's gain less or plus
+    // the dead band, or misses it by one. This needs λ = 2^L, one sample per
+    // window and P_SHIFT 0, so that T_R is the estimates' difference.
+    if (est_on_edge && model.crossing_gain(gain, up)) begin
+      side   = (edge_answers[up][0] + edge_answers[up][1]) % 2;
+      weight = up ? gain - longint'(cfg_bus.climb_cfg.dead_band) - side :
+                    gain + longint'(cfg_bus.climb_cfg.dead_band) + side;
+      if (weight >= 0 && weight <= 20000) begin
+        first  = 30000;
+        second = up ? 30000 + int'(weight) : 30000 - int'(weight);
+        edge_answers[up][side]++;
+      end
+    end
+    if (est_inverted) begin
+      first  = first + (($urandom_range(3) == 0) ? $urandom_range(60000) : $urandom_range(3000));
+      second = (second > 2000) ? second - $urandom_range(2000) : second;
+    end
+    proxy_bus.est_valid   <= 1'b1;
+    proxy_bus.est_rail[0] <= pwr_t'(first);
+    proxy_bus.est_rail[1] <= pwr_t'(second);
+  endtask
+
+  always @(posedge clk) begin
+    int high;
+    int entry;
+    if (!rst_n) begin
+      dvfs_bus.vcode_ack      <= '0;
+      proxy_bus.est_valid     <= 1'b0;
+      proxy_bus.est_rail      <= '0;
+      est_wait                = 0;
+      rail_wait               = 0;
+      rail_target             = 0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        high = int'(dvfs_bus.fcode_ack[c]);
+        if (dvfs_bus.clk_busy[c] && target[c] > high) high = target[c];
+        dvfs_bus.fcode_held[c] <= fcode_t'(high);
+      end
+
+      // The rail follows the highest grant or held code after a lag
+      high = 0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (int'(grant_bus.grant[c]) > high) high = int'(grant_bus.grant[c]);
+        if (int'(dvfs_bus.fcode_held[c]) > high) high = int'(dvfs_bus.fcode_held[c]);
+      end
+      entry = table_entry(high);
+      high  = (entry < 0) ? 255 :
+              int'(cfg_bus.vf[RAIL_COMPUTE][entry].vcode) + int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]);
+      if (high != rail_target) begin
+        rail_target = high;
+        rail_wait   = rail_lag;
+      end
+      if (rail_wait > 0) begin
+        rail_wait--;
+      end else begin
+        dvfs_bus.vcode_ack[RAIL_COMPUTE] <= vcode_t'(rail_target);
+      end
+
+      // Estimates some cycles after the request, none while silent, and
+      // stray answers outside any wait while spurious
+      proxy_bus.est_valid <= 1'b0;
+      if (est_wait > 0) begin
+        est_wait--;
+        if (est_wait == 0) answer_estimates();
+      end
+      if (proxy_bus.est_req && !est_silent) begin
+        est_codes[0] = int'(proxy_bus.est_vcode[0]);
+        est_codes[1] = int'(proxy_bus.est_vcode[1]);
+        est_wait     = est_latency_min + $urandom_range(est_latency_max - est_latency_min);
+        if (est_wait == 0) answer_estimates();
+      end
+      if (est_spurious && est_wait == 0 && !proxy_bus.est_req && $urandom_range(300) == 0) begin
+        proxy_bus.est_valid   <= 1'b1;
+        proxy_bus.est_rail[0] <= pwr_t'($urandom_range(40000));
+        proxy_bus.est_rail[1] <= pwr_t'($urandom_range(40000));
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Reference model and scoreboard
   // --------------------------------------------------------------------------
@@ -230,11 +375,19 @@ module tb_climb;
   int          kind_count [string];
   int          pairs_seen;
   int          irq_seen;
-  bit          event_due;
-  bit [7:0]    event_code;
-  bit [3:0]    event_index;
-  bit [15:0]   event_data;
   event        pair_done;
+  bit       entry_due;
+  bit       after_pair_tick;
+  int       entry_floor;
+  bit       entry_armed;
+  bit [7:0] entry_fault;
+  int       entry_held [NUM_CLUSTERS];
+  int       entry_index;
+  int       entry_top;
+  int       entry_low;
+  bit [7:0] entry_inside;
+  int       entry_checks;
+  int       entry_failures;
 
   task automatic mismatch(input string what, input longint seen, input longint expected);
     mismatches++;
@@ -254,6 +407,8 @@ module tb_climb;
   function automatic void sample_inputs();
     int vcode [32];
     int fcode [32];
+    int limit [3];
+    int guard [3];
     inputs.us_tick     = tick_bus.us_tick;
     inputs.epoch_tick  = tick_bus.epoch_tick;
     inputs.pair_phase  = tick_bus.pair_phase;
@@ -280,6 +435,11 @@ module tb_climb;
       fcode[i] = int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode);
     end
     inputs.cfg.set_limits(vcode, fcode, int'(cfg_bus.arb_cfg.ll_guard[RAIL_COMPUTE]));
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      limit[w] = int'(cfg_bus.limit_cfg.limit[w]);
+      guard[w] = int'(cfg_bus.limit_cfg.guard[w]);
+    end
+    inputs.cfg.set_window_limits(limit, guard);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       inputs.cfg.fmax[c]      = int'(cfg_bus.arb_cfg.fmax[c]);
       inputs.work[c]          = work_count[c];
@@ -288,6 +448,14 @@ module tb_climb;
       inputs.fcode_ack[c]     = int'(dvfs_bus.fcode_ack[c]);
       inputs.therm_ceiling[c] = int'(therm_bus.ceiling[c]);
     end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      inputs.fcode_held[c] = int'(dvfs_bus.fcode_held[c]);
+    end
+    inputs.vcode_ack     = int'(dvfs_bus.vcode_ack[RAIL_COMPUTE]);
+    inputs.total_pwr     = int'(limit_bus.total_pwr);
+    inputs.est_valid     = proxy_bus.est_valid;
+    inputs.est_rail[0]   = int'(proxy_bus.est_rail[0]);
+    inputs.est_rail[1]   = int'(proxy_bus.est_rail[1]);
     inputs.rail_valid    = proxy_bus.rail_est_valid;
     inputs.rail_est      = int'(proxy_bus.rail_est);
     inputs.clk_busy      = dvfs_bus.clk_busy;
@@ -314,56 +482,57 @@ module tb_climb;
     compare("discard mask", climb_bus.discard_mask, model.discarded);
     compare("skip mask", climb_bus.skip_mask, model.skipped);
     compare("pair active", climb_bus.pair_active, model.pair_active);
+    compare("parked mask", climb_bus.parked, model.parked);
+    compare("budget cut", climb_bus.budget_cut, model.budget_cut);
+    compare("estimate request", proxy_bus.est_req, model.est_req);
+    if (model.est_req && proxy_bus.est_req) begin
+      compare("estimate code 0", proxy_bus.est_vcode[0], model.est_vcode[0]);
+      compare("estimate code 1", proxy_bus.est_vcode[1], model.est_vcode[1]);
+    end
     compare("pair count", climb_bus.pair_count, model.pairs);
+    compare("half delta", climb_bus.half_delta, model.half_delta);
+    compare("pair entry", climb_bus.entry, model.entry);
     compare("discard count", stat_bus.pair_discard_count, model.discard_count);
     ev = event_bus.ev_climb;
-    if (event_due) begin
-      compare("discard event valid", ev.valid, 1);
-      compare("discard event code", ev.code, event_code);
-      compare("discard event index", ev.index, event_index);
-      compare("discard event data", ev.data, event_data);
-    end else if (ev.valid && (ev.code == EV_PHASE_CHANGE || ev.code == EV_PAIR_DISCARD)) begin
-      mismatch("unexpected discard event", ev.code, 0);
+    compare("event valid", ev.valid, model.ev_valid);
+    if (model.ev_valid) begin
+      compare("event code", ev.code, model.ev_code);
+      compare("event index", ev.index, model.ev_index);
+      compare("event data", ev.data, model.ev_data);
     end
     if (stat_bus.irq_climb[IRQ_PAIR_DISCARD]) irq_seen++;
   endtask
 
-  function automatic void expect_event(input int discards_before);
-    climb_pair_record record;
-    bit [7:0] flagged;
-    event_due = 1'b0;
-    if (model.discard_count == discards_before) return;
-    record    = model.records[$];
-    event_due = 1'b1;
-    if (record.commit_inside) begin
-      event_code  = EV_PAIR_DISCARD;
-      event_index = 4'h0;
-      event_data  = {record.sign, 8'hFF};
-    end else begin
-      flagged     = record.flagged_halves | record.flagged_pair;
-      event_code  = EV_PHASE_CHANGE;
-      event_index = 4'h0;
-      for (int c = NUM_CLUSTERS - 1; c >= 0; c--) begin
-        if (flagged[c]) event_index = 4'(c);
-      end
-      event_data = {record.flagged_pair, record.flagged_halves};
-    end
-  endfunction
 
   always @(posedge clk) begin
     int pairs_before;
-    int discards_before;
+    int starts_before;
     if (!rst_n) begin
+      entry_due   = 1'b0;
+      entry_armed = 1'b0;
       model.reset();
-      event_due = 1'b0;
       irq_seen  = 0;
     end else begin
       sample_inputs();
       if (check_on) check_outputs();
       pairs_before    = model.pairs;
-      discards_before = model.discard_count;
+      entry_check();
+      starts_before = model.pair_starts;
       model.clock(inputs);
-      expect_event(discards_before);
+      if (model.pair_starts != starts_before) begin
+        entry_due   = 1'b1;
+        entry_armed = 1'b0;
+      end
+
+      // Faulted held codes as the pair tick's next cycle shows them
+      if (after_pair_tick) begin
+        entry_floor = entry_low_of(0) + ((cfg_bus.climb_cfg.delta == 0) ? 1 : int'(cfg_bus.climb_cfg.delta));
+        if (entry_floor > 255) entry_floor = 255;
+        entry_fault = dvfs_bus.clk_fault;
+        for (int c = 0; c < NUM_CLUSTERS; c++) entry_held[c] = int'(dvfs_bus.fcode_held[c]);
+      end
+      after_pair_tick = tick_bus.epoch_tick && !tick_bus.pair_phase;
+      if (!model.running) entry_armed = 1'b0;
       if (model.pairs != pairs_before) begin
         pairs_seen++;
         if ($test$plusargs("TRACE_PAIRS")) begin
@@ -372,6 +541,11 @@ module tb_climb;
           $display("PAIR %0d flags %02h/%02h skip %02h commit %0b mode %0d lambda %0d",
                    record.number, record.flagged_halves, record.flagged_pair, record.skipped,
                    record.commit_inside, record.mode, record.lambda);
+          $display("  entry %0d>%0d>%0d held %0d est %0b %0d/%0d crossed %0b parked %02h level %0d headroom %0d cost %0d half %0b rail %0b",
+                   record.entry, record.target_entry, record.final_entry, record.hi_fault,
+                   record.estimates, record.est_rail[0], record.est_rail[1], record.crossed,
+                   record.parked, record.level, record.headroom, record.cost, record.half_delta,
+                   record.rail_out);
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
                      c, record.base_before[c], record.base_after[c], record.dir_filt[c],
@@ -384,6 +558,55 @@ module tb_climb;
     end
   end
 
+
+  // --------------------------------------------------------------------------
+  // Pair entry check
+  // --------------------------------------------------------------------------
+  // Every request of a pair's halves must stay inside the entry of the highest
+  // base and faulted held code, which the check takes from the design's own
+  // base codes at the pair start.
+
+  function automatic int entry_low_of(input int e);
+    int low;
+    low = int'(cfg_bus.vf[RAIL_COMPUTE][0].fcode);
+    if (low == 0) low = 1;
+    for (int i = 0; i < e; i++) begin
+      if (int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) + 1 > low) begin
+        low = int'(cfg_bus.vf[RAIL_COMPUTE][i].fcode) + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  task automatic entry_check();
+    int high;
+    if (entry_due) begin
+      entry_due   = 1'b0;
+      entry_armed = 1'b1;
+      high = entry_floor;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (int'(climb_bus.base[c]) > high) high = int'(climb_bus.base[c]);
+        if (entry_fault[c] && entry_held[c] > high) high = entry_held[c];
+      end
+      entry_index = table_entry(high);
+      entry_top   = (entry_index < 0) ? 255 : int'(cfg_bus.vf[RAIL_COMPUTE][entry_index].fcode);
+      entry_low   = entry_low_of(entry_index);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        entry_inside[c] = (table_entry(int'(climb_bus.base[c])) == entry_index);
+      end
+    end
+    if (!entry_armed || !check_on) return;
+    entry_checks++;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (int'(climb_bus.request[c]) > entry_top ||
+          (entry_inside[c] && int'(climb_bus.request[c]) < entry_low)) begin
+        entry_failures++;
+        mismatch($sformatf("cluster %0d request outside entry %0d (%0d to %0d)", c, entry_index,
+                           entry_low, entry_top), climb_bus.request[c], entry_top);
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Stimulus helpers
   // --------------------------------------------------------------------------
@@ -391,7 +614,7 @@ module tb_climb;
     cfg_climb_t value;
     value.delta        = 4'd4;
     value.seed         = 16'hACE1;
-    value.settle_us    = 10'd5;
+    value.settle_us    = 10'd10;
     value.t_shift      = 6'd4;
     value.p_shift      = 6'd0;
     value.rail_shift   = 4'd0;
@@ -402,6 +625,14 @@ module tb_climb;
     value.step_min     = 4'd1;
     value.step_max     = 4'd8;
     value.lambda_shift = 4'd8;
+    return value;
+  endfunction
+
+  function automatic cfg_limit_t default_limit();
+    cfg_limit_t value;
+    value       = '0;
+    value.limit = {NUM_WINDOWS{pwr_t'(60000)}};
+    value.guard = {NUM_WINDOWS{16'(600)}};
     return value;
   endfunction
 
@@ -450,14 +681,20 @@ module tb_climb;
     @(posedge clk);
   endtask
 
-  task automatic start(input mode_e mode);
+  // Tables change only while the controller is disabled
+  task automatic load_table(input bit wide);
     vf_table_t table_value;
+    int        wide_codes [4] = '{64, 120, 180, 250};
     for (int i = 0; i < VF_ENTRIES; i++) begin
       table_value[i].vcode = VCODE_W'(40 + 6 * i);
-      table_value[i].fcode = FCODE_W'(64 + 6 * i);
+      table_value[i].fcode = FCODE_W'(wide ? wide_codes[(i < 4) ? i : 3] : 64 + 6 * i);
     end
     cfg_bus.vf[RAIL_COMPUTE] = table_value;
     cfg_bus.vf[RAIL_UNCORE]  = table_value;
+  endtask
+
+  task automatic start(input mode_e mode);
+    load_table(1'b0);
     cfg_bus.enable           = 1'b1;
     running_value            = 1'b1;
     check_on                 = 1'b1;
@@ -488,6 +725,12 @@ module tb_climb;
     oc_value = 1'b0;
     therm_value[2] = 255;
     wait_pairs(10);
+
+    // A ceiling below the table's lowest code
+    ceiling_value = 40;
+    wait_pairs(4);
+    ceiling_value = 255;
+    wait_pairs(4);
   endtask
 
   task automatic test_effic();
@@ -497,6 +740,22 @@ module tb_climb;
     wait_pairs(24);
     lambda_value = 60000;
     wait_pairs(8);
+
+    // Clusters whose power is noise alone and whose throughput is flat are
+    // inelastic, yet step up whenever their power term comes out negative.
+    // Their crossings must be refused.
+    lambda_value = 0;
+    power_noise  = 60;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 0);
+    wait_pairs(16);
+
+    // Compute-bound clusters of the same noise power are elastic, and the
+    // rule itself gives them +1 whenever the power term is negative, which
+    // is no forced step up
+    for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 0);
+    wait_pairs(12);
+    power_noise = 3;
+    expect_count("crossings refused for an inelastic cluster", model.inelastic_refusals, 1);
   endtask
 
   task automatic test_commits();
@@ -514,8 +773,9 @@ module tb_climb;
       climb.delta     = 4'($urandom_range(6));
       climb.step_min  = 4'($urandom_range(2));
       climb.step_max  = 4'($urandom_range(8));
-      climb.settle_us = 10'($urandom_range(1, 4));
+      climb.settle_us = 10'($urandom_range(0, 4));
       arb.mode        = mode_e'($urandom_range(3));
+      if (n == 3) climb.seed = 16'h0000;
       arb.fmax[$urandom_range(7)] = fcode_t'(100 + $urandom_range(155));
       if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
       commit(climb, arb);
@@ -554,7 +814,7 @@ module tb_climb;
     for (int n = 0; n < 12; n++) begin
       int c;
       wait_epoch_kind(1'b0);
-      wait_cycles(($urandom_range(2 * EPOCH_US - 1)) * CYCLES_PER_US + $urandom_range(99));
+      wait_cycles(($urandom_range(2 * epoch_us - 1)) * CYCLES_PER_US + $urandom_range(99));
       c = $urandom_range(7);
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
       wait_pairs(1 + $urandom_range(1));
@@ -582,20 +842,32 @@ module tb_climb;
 
   // Flat memory-bound clusters give a throughput term of exactly 0, so with
   // λ and the dead band at 0 the cap rule's value sits on the band edge,
-  // where the direction is 0 and no base moves (section 14.5.3). A ceiling
-  // first pulls the bases into the range, so no clamp hides a step.
+  // where the direction is 0 and no base moves (section 14.5.3). KAPPA 0
+  // makes every cluster elastic, so the elasticity verdict does not send the
+  // flat clusters down. A ceiling first pulls the bases into the range, so
+  // no clamp hides a step.
   task automatic test_dead_band_edge();
     cfg_climb_t climb;
+    int         moved;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 100, 16 + c);
     start(MODE_CLIMB);
     climb           = default_climb();
     climb.dead_band = 16'd0;
+    climb.kappa     = 8'd0;
     commit(climb, default_arb(MODE_CLIMB));
     lambda_value  = 0;
     ceiling_value = 150;
     wait_pairs(3);
     ceiling_value = 255;
     wait_pairs(8);
+    moved = 0;
+    foreach (model.records[n]) begin
+      if (n < 4) continue;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (model.records[n].base_after[c] != model.records[n].base_before[c]) moved++;
+      end
+    end
+    if (moved != 0) error($sformatf("%0d base moves on the dead-band edge", moved));
   endtask
 
   // Commits that land on the pair tick ending a pair, one field at a time
@@ -621,6 +893,365 @@ module tb_climb;
     end
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Meetings of the rail entry, the estimates and the budget
+  // --------------------------------------------------------------------------
+  task automatic set_limits(input int limit, input int guard);
+    cfg_climb_t climb;
+    climb = cfg_bus.climb_cfg;
+    staged_limit       = default_limit();
+    staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit)}};
+    staged_limit.guard = {NUM_WINDOWS{16'(guard)}};
+    commit(climb, cfg_bus.arb_cfg);
+  endtask
+
+  task automatic set_settle(input int epoch, input int settle);
+    cfg_climb_t climb;
+    epoch_us        = epoch;
+    climb           = cfg_bus.climb_cfg;
+    climb.settle_us = 10'(settle);
+    commit(climb, cfg_bus.arb_cfg);
+  endtask
+
+  task automatic expect_count(input string what, input int seen, input int least);
+    if (seen < least) begin
+      error($sformatf("stimulus missed its case: %0d %s, at least %0d wanted", seen, what, least));
+    end
+  endtask
+
+  function automatic int most_parked();
+    int most;
+    most = 0;
+    foreach (model.records[n]) begin
+      if ($countones(model.records[n].parked) > most) most = $countones(model.records[n].parked);
+    end
+    return most;
+  endfunction
+
+  // Identical compute clusters climb in step, park together at an entry top
+  // when λ refuses the crossing, and move down together on a crossing down
+  task automatic test_tied_top();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(1);
+    ceiling_value = 255;
+    wait_pairs(5);
+    climb          = cfg_bus.climb_cfg;
+    climb.step_max = 4'd1;
+    commit(climb, cfg_bus.arb_cfg);
+    lambda_value = 600;
+    wait_pairs(10);
+    lambda_value = 2500;
+    wait_pairs(8);
+    lambda_value = 20;
+    wait_pairs(6);
+    expect_count("crossings up", model.crossings_up, 1);
+    expect_count("refused crossings", model.refusals, 1);
+    expect_count("clusters parked in one pair", most_parked(), 2);
+  endtask
+
+  // Limits close above the present power: step-ups halved by the budget,
+  // and crossings that the rule takes but the budget does not
+  task automatic test_budget_refuse();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    set_limits(9000, 600);
+    wait_pairs(2);
+    ceiling_value = 255;
+    wait_pairs(14);
+    uncore_power = 1500;
+    wait_pairs(6);
+    uncore_power = 300;
+    set_limits(11000, 300);
+    wait_pairs(10);
+
+    // Climbs from low codes toward limits at random distances, so that the
+    // first cut of each climb falls at different levels. Four wide entries
+    // keep the steps inside one entry, so no crossing bounds the level.
+    cfg_bus.enable = 1'b0;
+    wait_cycles(20);
+    load_table(1'b1);
+    cfg_bus.enable = 1'b1;
+    climb          = cfg_bus.climb_cfg;
+    climb.delta    = 4'd3;
+    commit(climb, cfg_bus.arb_cfg);
+    for (int n = 0; n < 8; n++) begin
+      ceiling_value = 80;
+      wait_pairs(2);
+      set_limits(5000 + $urandom_range(9000), 300);
+      ceiling_value = 255;
+      wait_pairs(7);
+    end
+    for (int j = 1; j < 8; j++) begin
+      if (model.level_hits[j] == 0) note($sformatf("budget level %0d never chosen", j));
+    end
+    expect_count("budget cuts", model.budget_cuts, 2);
+    expect_count("cuts of one level", model.level_hits[1], 1);
+    expect_count("crossings refused for the budget", model.budget_refusals, 1);
+  endtask
+
+  // A cluster held high by a clock fault sets the pair's entry, so the
+  // others climb inside it with no crossing, then it clears
+  task automatic test_fault_entry();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(10);
+    fault_next[5] = 1'b1;
+    ceiling_value = 110;
+    wait_pairs(3);
+    ceiling_value = 255;
+    lambda_value  = 250;
+    wait_pairs(8);
+    lambda_value = 1500;
+    wait_pairs(4);
+    dvfs_bus.clk_fault[5] <= 1'b0;
+    dvfs_bus.clk_busy[5]  <= 1'b0;
+    busy_left[5] = 0;
+    wait_pairs(6);
+    expect_count("pairs whose entry a faulted cluster set", model.fault_entries, 1);
+  endtask
+
+  // Ceiling changes a few cycles around pair ticks, at and below the entry
+  // top, and cuts inside halves that move the rail
+  task automatic test_cross_ceiling();
+    int top;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(6);
+    for (int n = 0; n < 16; n++) begin
+      wait_epoch_kind(1'b1);
+      if (n % 4 == 3) begin
+        wait_cycles($urandom_range(epoch_us * CYCLES_PER_US / 2));
+        top = 0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (int'(grant_bus.grant[c]) > top) top = int'(grant_bus.grant[c]);
+        end
+        ceiling_value = top - 8;
+      end else begin
+        wait_cycles(epoch_us * CYCLES_PER_US - 4 + $urandom_range(6));
+        top = int'(cfg_bus.vf[RAIL_COMPUTE][int'(climb_bus.entry)].fcode);
+        case ($urandom_range(3))
+          0: ceiling_value = top;
+          1: ceiling_value = top - $urandom_range(1, 5);
+          2: ceiling_value = top + $urandom_range(1, 8);
+          default: ceiling_value = 255;
+        endcase
+      end
+      wait_pairs(1);
+      if ($urandom_range(1)) ceiling_value = 255;
+    end
+    ceiling_value = 255;
+    wait_pairs(4);
+    expect_count("crossings up", model.crossings_up, 1);
+    expect_count("pairs left out for the rail", model.rail_outs, 1);
+  endtask
+
+  // Commits inside pairs and at pair ticks, between the two climbing modes
+  task automatic test_mode_in_pair();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    start(MODE_CLIMB);
+    lambda_value = 250;
+    climb = cfg_bus.climb_cfg;
+    arb   = cfg_bus.arb_cfg;
+    wait_pairs(3);
+    for (int n = 0; n < 10; n++) begin
+      arb.mode    = (arb.mode == MODE_CLIMB) ? MODE_EFFIC : MODE_CLIMB;
+      climb.kappa = 8'($urandom_range(2, 12));
+      if (n % 3 == 2) climb.dead_band = 16'($urandom_range(100));
+      wait_epoch_kind(n % 2 == 0);
+      commit(climb, arb);
+      wait_pairs(1 + $urandom_range(1));
+    end
+    expect_count("pairs discarded for a commit inside", model.discard_events, 3);
+  endtask
+
+  // Estimates as a stale proxy may give them: late, skewed or inverted, and
+  // stray answers outside the wait
+  task automatic test_stale_estimates();
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    set_settle(30, 22);
+    est_latency_min = 0;
+    est_latency_max = 1500;
+    est_inverted    = 1'b1;
+    est_spurious    = 1'b1;
+    lambda_value    = 20;
+    wait_pairs(1);
+    ceiling_value = 255;
+    wait_pairs(8);
+    set_limits(9000, 300);
+    lambda_value = 200;
+    wait_pairs(6);
+    lambda_value = 900;
+    wait_pairs(6);
+    expect_count("crossings up", model.crossings_up, 1);
+    expect_count("rail changes at the 16-bit bound", model.saturated_changes, 1);
+  endtask
+
+  // No answer, an answer in the last cycle of the wait and one just after it
+  task automatic test_no_estimates();
+    int choice;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    set_settle(40, 28);
+    lambda_value = 20;
+    for (int n = 0; n < 16; n++) begin
+      choice = $urandom_range(3);
+      est_silent      = (choice == 0);
+      est_latency_min = (choice == 1) ? 2047 : (choice == 2) ? 2048 : 0;
+      est_latency_max = (choice == 1) ? 2047 : (choice == 2) ? 2048 : 300;
+      wait_pairs(1);
+      if (n == 8) lambda_value = 700;
+    end
+    est_silent = 1'b0;
+    expect_count("pairs without estimates", model.absent_estimates, 2);
+  endtask
+
+
+  // A limit some power units above the present total power
+  function automatic int limit_near(input int margin);
+    return int'(limit_bus.total_pwr) + margin;
+  endfunction
+
+  // Rail weights on the edge of every crossing decision, with the tie
+  // refused up and kept down
+  task automatic test_cross_edge();
+    cfg_climb_t climb;
+    int         unused;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    climb              = cfg_bus.climb_cfg;
+    climb.lambda_shift = 4'd8;
+    climb.p_shift      = 6'd0;
+    climb.dead_band    = 16'd3;
+    commit(climb, cfg_bus.arb_cfg);
+    set_settle(20, 19);
+    lambda_value = 256;
+    est_on_edge  = 1'b1;
+    unused       = 0;
+    wait_pairs(1);
+    ceiling_value = 255;
+    for (int n = 0; n < 6; n++) begin
+      wait_pairs(5);
+      ceiling_value = 100 + $urandom_range(60);
+      wait_pairs(2);
+      ceiling_value = 255;
+    end
+
+    // Clusters 0 to 3 held at the top of an entry by FMAX, clusters 4 to 7
+    // climbing below the entry under it with their steps cut by the budget,
+    // so that a crossing down of the top four is tested each pair
+    for (int n = 0; n < 3; n++) begin
+      cfg_arb_t   arb;
+      cfg_climb_t climb;
+      int         top_entry;
+      top_entry = 14 + 4 * n;
+      climb     = cfg_bus.climb_cfg;
+      arb       = cfg_bus.arb_cfg;
+      arb.mode  = MODE_FIXED;
+      commit(climb, arb);
+      reset_unit();
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        arb.fmax[c]    = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
+        therm_value[c] = (c < 4) ? 255 : 70;
+      end
+      staged_limit = default_limit();
+      commit(climb, arb);
+      wait_cycles(20);
+      arb.mode    = MODE_CLIMB;
+      est_on_edge = 1'b0;
+      commit(climb, arb);
+      wait_pairs(6);
+      staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit_near(400))}};
+      staged_limit.guard = '0;
+      commit(climb, arb);
+      for (int c = 0; c < NUM_CLUSTERS; c++) therm_value[c] = 255;
+      for (int k = 0; k < 8 && !model.budget_cut; k++) wait_pairs(1);
+
+      // The lower four turn memory-bound and stop stepping up while the
+      // budget flag is still set, so the saving has no use and no crossing
+      // down is tested, however large the saving
+      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 200, 10 + c);
+      est_stretch = 6;
+      wait_pairs(2);
+      est_stretch = 1;
+      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+      est_on_edge = 1'b1;
+      wait_pairs(8);
+      unused += model.unused_savings;
+    end
+    est_on_edge = 1'b0;
+    note($sformatf("%0d crossings down not tested for want of a use", unused));
+    note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
+                   edge_answers[1][0], edge_answers[1][1], edge_answers[0][0],
+                   edge_answers[0][1]));
+    expect_count("crossings up on the edge", edge_answers[1][1], 1);
+    expect_count("crossings up tied", edge_answers[1][0], 1);
+    expect_count("crossings down one past the edge", edge_answers[0][1], 1);
+    expect_count("crossings down not tested for want of a use", unused, 1);
+    expect_count("crossings down tied", edge_answers[0][0], 1);
+  endtask
+
+
+  // Proxy samples in the cycle of the µs tick, so in the settle-point and
+  // epoch-tick cycles, and in the cycles just before and after them
+  task automatic test_sample_edges();
+    int offsets [4] = '{98, 97, 99, 0};
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 300;
+    wait_pairs(1);
+    ceiling_value = 255;
+    for (int n = 0; n < 8; n++) begin
+      proxy_offset = offsets[n % 4];
+      proxy_drops  = (n % 2 == 1);
+      wait_pairs(3);
+      if (n == 4) begin
+        cfg_climb_t climb;
+        cfg_arb_t   arb;
+        climb    = cfg_bus.climb_cfg;
+        arb      = cfg_bus.arb_cfg;
+        arb.mode = MODE_EFFIC;
+        commit(climb, arb);
+      end
+    end
+    proxy_drops = 1'b0;
+    expect_count("pairs left out for unequal sample counts", model.sample_outs, 1);
+  endtask
+
+
+  // LL_GUARD_C raised by a commit while the pair runs at an entry that the
+  // new guard leaves unusable, and lowered again
+  task automatic test_guard_commit();
+    cfg_climb_t climb;
+    cfg_arb_t   arb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    climb = cfg_bus.climb_cfg;
+    arb   = cfg_bus.arb_cfg;
+    wait_pairs(3);
+    for (int n = 0; n < 6; n++) begin
+      arb.ll_guard[RAIL_COMPUTE] = 8'((n % 2 == 0) ? 140 : 20);
+      wait_epoch_kind(n % 3 == 0);
+      commit(climb, arb);
+      wait_pairs(3);
+    end
+  endtask
+
   task automatic test_random();
     cfg_climb_t climb;
     cfg_arb_t   arb;
@@ -629,18 +1260,25 @@ module tb_climb;
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), 4 + $urandom_range(30));
       work_count[c] = $urandom;
     end
+    ceiling_value = 64 + $urandom_range(150);
     start($urandom_range(1) ? MODE_CLIMB : MODE_EFFIC);
-    lambda_value = $urandom_range(8000);
+    lambda_value = $urandom_range(1500);
     climb = default_climb();
     arb   = default_arb(MODE_CLIMB);
     steps = 16 + $urandom_range(8);
+    wait_pairs(1);
+    ceiling_value = 255;
     for (int n = 0; n < steps; n++) begin
       int choice;
-      choice = $urandom_range(9);
+      choice = $urandom_range(12);
       if ($test$plusargs("TRACE_PAIRS")) note($sformatf("random step %0d: choice %0d", n, choice));
       case (choice)
         0: begin
-          lambda_value     = $urandom_range(65535);
+          case ($urandom_range(2))
+            0: lambda_value = $urandom_range(200);
+            1: lambda_value = $urandom_range(1500);
+            default: lambda_value = $urandom_range(65535);
+          endcase
           headroom_value   = int'($urandom_range(4000)) - 1000;
           i_headroom_value = int'($urandom_range(400)) - 100;
         end
@@ -656,6 +1294,9 @@ module tb_climb;
           climb.rail_shift = 4'($urandom_range(4));
           climb.phase_thr = 8'($urandom_range(64));
           climb.kappa     = 8'($urandom_range(80));
+          climb.delta     = 4'($urandom_range(1, 8));
+          climb.step_max  = 4'($urandom_range(1, 8));
+          if ($urandom_range(3) == 0) arb.ll_guard[RAIL_COMPUTE] = 8'(20 + 40 * $urandom_range(3));
           arb.mode        = mode_e'($urandom_range(1, 2));
           if ($urandom_range(1)) wait_epoch_kind($urandom_range(1));
           commit(climb, arb);
@@ -680,10 +1321,28 @@ module tb_climb;
           reset_unit();
           check_after_reset();
         end
-        default: begin
+        9: begin
           int c;
           c = $urandom_range(7);
           set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), weight[c]);
+        end
+        10: begin
+          staged_limit       = default_limit();
+          staged_limit.limit = {NUM_WINDOWS{pwr_t'(3000 + $urandom_range(30000))}};
+          staged_limit.limit[$urandom_range(2)] = pwr_t'(3000 + $urandom_range(30000));
+          staged_limit.guard = {NUM_WINDOWS{16'($urandom_range(1200))}};
+          commit(climb, arb);
+        end
+        11: begin
+          uncore_power = $urandom_range(4000);
+          proxy_offset = $urandom_range(1) ? 98 : $urandom_range(99);
+          proxy_drops  = $urandom_range(1);
+        end
+        default: begin
+          est_latency_min = $urandom_range(100);
+          est_latency_max = est_latency_min + $urandom_range(300);
+          est_inverted    = $urandom_range(1);
+          est_spurious    = $urandom_range(1);
         end
       endcase
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -708,6 +1367,16 @@ module tb_climb;
       "climb_unit_random":   test_random();
       "climb_unit_commit_at_end": test_commit_at_end();
       "climb_unit_dead_band_edge": test_dead_band_edge();
+      "climb_unit_tied_top":       test_tied_top();
+      "climb_unit_budget_refuse":  test_budget_refuse();
+      "climb_unit_fault_entry":    test_fault_entry();
+      "climb_unit_cross_ceiling":  test_cross_ceiling();
+      "climb_unit_mode_in_pair":   test_mode_in_pair();
+      "climb_unit_stale_estimates": test_stale_estimates();
+      "climb_unit_no_estimates":   test_no_estimates();
+      "climb_unit_cross_edge":     test_cross_edge();
+      "climb_unit_sample_edges":   test_sample_edges();
+      "climb_unit_guard_commit":   test_guard_commit();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -719,8 +1388,17 @@ module tb_climb;
     if (irq_seen != model.irq_count) begin
       error($sformatf("%0d discard interrupts, model %0d", irq_seen, model.irq_count));
     end
+    if (entry_checks == 0) begin
+      error("the pair entry check never ran");
+    end
     note($sformatf("%0d pairs, %0d discards, %0d settle points, %0d mismatches", pairs_seen,
                    model.discard_count, model.settle_points, mismatches));
+    note($sformatf("%0d entry checks, %0d outside the entry", entry_checks, entry_failures));
+    note($sformatf("%0d crossings up, %0d down, %0d refused, %0d budget cuts, %0d pairs without estimates",
+                   model.crossings_up, model.crossings_down, model.refusals, model.budget_cuts,
+                   model.absent_estimates));
+    note($sformatf("%0d pairs left out for the rail, %0d for unequal sample counts", model.rail_outs,
+                   model.sample_outs));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -742,10 +1420,23 @@ module tb_climb;
     pairs_seen     = 0;
     irq_seen       = 0;
     check_on       = 1'b0;
-    event_due      = 1'b0;
     commit_request = 1'b0;
     rst_n          = 1'b0;
     lock_min       = 20;
+    epoch_us       = 20;
+    proxy_offset   = 30;
+    proxy_drops    = 1'b0;
+    power_noise    = 3;
+    est_silent     = 1'b0;
+    est_spurious   = 1'b0;
+    est_inverted   = 1'b0;
+    est_on_edge    = 1'b0;
+    est_stretch    = 1;
+    edge_answers   = '{default: 0};
+    est_latency_min = 0;
+    est_latency_max = 240;
+    uncore_power   = 300;
+    rail_lag       = 30;
     lock_max       = 200;
     ceiling_value  = 255;
     oc_value       = 1'b0;
@@ -768,6 +1459,8 @@ module tb_climb;
     cfg_bus.fault_clear = 1'b0;
     cfg_bus.climb_cfg   = default_climb();
     cfg_bus.arb_cfg     = default_arb(MODE_FIXED);
+    cfg_bus.limit_cfg   = default_limit();
+    staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
     dvfs_bus.clk_fault  = '0;
