@@ -41,9 +41,10 @@ read_sdc $sdc
 # registered select would delay every grant by a cycle.
 set_register_copies -count 4 u_dvfs.u_ctrl.safe_q
 
-# The removed-bit list lets the flop census name each register that synthesis drops
+# The removed-bit list lets the flop census name each register that synthesis
+# drops. The stages guide eqcheck through the routed netlist.
 file mkdir $outdir
-synthesize -effort 2 -removed $outdir/removed.rpt
+synthesize -effort 2 -removed $outdir/removed.rpt -stages $outdir/stages
 
 write_verilog $outdir/$top.v
 
