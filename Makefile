@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, regression, elaboration, coverage, synthesis and mutants
+# Makefile : lint, regression, elaboration, coverage, synthesis, layout and mutants
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -33,11 +33,12 @@ MUTANT_SEED  ?= 20261220
 
 # Tool commands
 include tools/flow.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all lint test vtest elab synth coverage mutants mutant-draw clean tools-check
+.PHONY: all lint test vtest elab synth pnr coverage mutants mutant-draw clean tools-check
 
 all: lint test elab
 
@@ -50,6 +51,9 @@ vtest: vtest-run
 elab: elab-run
 
 synth: synth-run
+
+# Layout, routed equivalence and gate-level rows (not part of CI)
+pnr: pnr-run
 
 coverage: coverage-run
 
