@@ -5,7 +5,9 @@
 // The tests read internal buses of the RTL for their model inputs, and a flat
 // netlist has none. The RTL therefore runs in lockstep on the same inputs,
 // while the testbench's output nets are forced to the netlist's outputs. The
-// plant, the APB master, the model and the checkers see only the netlist.
+// plant, the APB master, the model and the droop checker see only the
+// netlist. The bound checkers still bind into the RTL copy, so they check the
+// RTL and not the netlist.
 
 module lyr_gls_harness
   import lyr_pkg::*;
