@@ -19,7 +19,13 @@ empty :=
 space := $(empty) $(empty)
 
 .PHONY: pnr-run pnr-synth pnr-flow pnr-report pnr-eq pnr-gls
-pnr-run: pnr-synth pnr-flow pnr-report pnr-eq pnr-gls
+# The steps run in order, each on the output of the one before
+pnr-run:
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-flow
+	$(MAKE) pnr-report
+	$(MAKE) pnr-eq
+	$(MAKE) pnr-gls
 
 # ----------------------------------------------------------------------------
 # Synthesis with the stages that guide eqcheck
