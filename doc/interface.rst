@@ -631,7 +631,7 @@ CLIMB_CFG1          25:16    SETTLE_US                 7         Settle point, �
 CLIMB_CFG2          5:0      T_SHIFT                   5         Throughput scale shift
 CLIMB_CFG2          13:8     P_SHIFT                   0         Power scale shift
 CLIMB_CFG2          23:16    PHASE_THR                 10        Phase band widening, 1/256 units
-CLIMB_DEAD          15:0     DEAD_BAND                 40        Step dead band
+CLIMB_DEAD          15:0     DEAD_BAND                 A0        Step dead band
 THERM_THRESH        9:0      THRESH                    3FF       Zone threshold, one per zone
 THERM_CFG           9:0      THERM_HYST                10        Threshold hysteresis
 THERM_CFG           15:12    STEP_CODES                4         Codes per ceiling step, 0 acts as 1
@@ -2597,7 +2597,7 @@ T_SHIFT           CLIMB_CFG2  5      Right shift of ΔT and of the pair throughp
 P_SHIFT           CLIMB_CFG2  0      Right shift of ΔP, the pair power and the
                                      budget
 PHASE_THR         CLIMB_CFG2  0x10   Band widening θ, 1/256 units
-DEAD_BAND         CLIMB_DEAD  64     Dead band D of the step rule and the
+DEAD_BAND         CLIMB_DEAD  160    Dead band D of the step rule and the
                                      crossings, G_T units
 LAMBDA_SHIFT      CLIMB_CFG3  4      Binary point L of λ
 ================  ==========  =====  ===============================================
@@ -2728,8 +2728,10 @@ FILT_K            2          Four-pair filter. The agreement rule keeps its lag 
 KAPPA             8          A pair that straddles a knee by x codes has an elasticity
                              of about x/(2δ), so κ = 1/8 turns one code of straddle
                              elastic and parks the − half at or above the knee
-DEAD_BAND         64         0.7 to 1.7 % of one pair's G_T over the range of operations
-                             per cycle
+DEAD_BAND         160        1.7 to 4.2 % of one pair's G_T over the range of operations
+                             per cycle. It keeps a crossing up from passing on a gain
+                             that only just exceeds a rail price near 0, which lowered
+                             heterogeneous workloads at a binding cap by 1 to 3 %
 SETTLE_US         7          The computation ends about 2.3 µs after the pair tick, and a
                              32-code step crosses up to 6 entries: 1.7 µs of slew and a
                              2 µs relock. The window keeps 3 µs of a 10 µs epoch

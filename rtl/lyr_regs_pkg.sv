@@ -167,7 +167,7 @@ package lyr_regs_pkg;
       SH_CLIMB_CFG0:        return 32'h0800_2814;
       SH_CLIMB_CFG1:        return 32'h0007_ACE1;
       SH_CLIMB_CFG2:        return 32'h0010_0005;
-      SH_CLIMB_DEAD:        return 32'h0000_0040;
+      SH_CLIMB_DEAD:        return 32'h0000_00A0;
       SH_THERM_CFG:         return 32'h43FF_4010;
       SH_THERM_TIME:        return 32'h0010_0064;
       SH_THERM_FLOOR:       return 32'h0000_0010;
