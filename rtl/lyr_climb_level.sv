@@ -106,8 +106,7 @@ module lyr_climb_level
 
   // Slots 0 to 7: one cluster's data and its step at the level
   fcode_t sel_base_q;
-  fcode_t sel_top_q;
-  fcode_t sel_clamp_q;
+  fcode_t sel_limit_q;
   calc_t  sel_step_q;
   cost_t  sel_cost_q;
   logic   sel_first_q;
@@ -118,17 +117,17 @@ module lyr_climb_level
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_base_q  <= '0;
-      sel_top_q   <= '0;
-      sel_clamp_q <= '0;
+      sel_limit_q <= '0;
       sel_step_q  <= '0;
       sel_cost_q  <= '0;
       sel_first_q <= 1'b0;
     end else if (en_level_select) begin
-      sel_base_q  <= base[level_cluster];
-      sel_top_q   <= top[level_cluster];
-      sel_clamp_q <= clamp[level_cluster];
-      sel_step_q  <= level_step(move[level_cluster], {1'b0, level});
-      sel_cost_q  <= cost[level_cluster];
+      sel_base_q <= base[level_cluster];
+      // The lower of the top and the clamp, taken here to shorten the next stage
+      sel_limit_q <= (clamp[level_cluster] < top[level_cluster]) ? clamp[level_cluster] :
+                                                                   top[level_cluster];
+      sel_step_q <= level_step(move[level_cluster], {1'b0, level});
+      sel_cost_q <= cost[level_cluster];
       sel_first_q <= (level == '0) && (level_slot == '0);
     end
   end
@@ -142,7 +141,7 @@ module lyr_climb_level
   logic   en_level_target;
   logic   en_any_rise;
 
-  assign level_target    = bound(sel_base_q, sel_step_q, sel_top_q, sel_clamp_q, f_lo);
+  assign level_target    = bound(sel_base_q, sel_step_q, sel_limit_q, FCODE_MAX, f_lo);
   assign en_level_target = level_on && (level_slot >= 4'd1) && (level_slot <= 4'd8);
   assign en_any_rise     = en_level_target && (level == '0);
 

@@ -101,7 +101,7 @@ module lyr_climb_sva
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 4, 51
+      8, 4, 43
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
