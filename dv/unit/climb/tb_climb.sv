@@ -1356,6 +1356,17 @@ module tb_climb;
     end
   endtask
 
+  // λ alternates between pairs, so every pass takes a new λ at its first
+  // slot and holds it for all eight clusters
+  task automatic test_lambda_per_pair();
+    start(MODE_CLIMB);
+    wait_pairs(4);
+    for (int n = 0; n < 16; n++) begin
+      lambda_value = (n % 2 == 0) ? 60000 : 0;
+      wait_pairs(1);
+    end
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1377,6 +1388,7 @@ module tb_climb;
       "climb_unit_cross_edge":     test_cross_edge();
       "climb_unit_sample_edges":   test_sample_edges();
       "climb_unit_guard_commit":   test_guard_commit();
+      "climb_unit_lambda_per_pair": test_lambda_per_pair();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
