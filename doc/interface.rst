@@ -2766,7 +2766,9 @@ The step budget keeps the fast window under the limit by the climber's own
 steps, and the limiter's ceiling remains the backstop for changes in the
 plant. SETTLE_US must cover the computation (section 14.8) and the slowest
 transition, a rail raise across the largest step plus a relock, or the pairs
-that follow a crossing are left out.
+that follow a crossing are left out. The set assumes epochs of 10 µs,
+CYCLES_PER_US at 400, PHASE_THR at its reset value and the fast window's reset
+time constant (ALPHA0 and the shift of window 0 at their reset values).
 
 15 Log
 ======
@@ -3089,48 +3091,3 @@ Event taken into a full source queue (FIFO full, or a      Newest event dropped,
 burst past the bound of section 15.4)                     LOG_OVERFLOW interrupt
 All sensors of a monitored zone stale                     Zone held at THERM_FLOOR until a fresh sample
 ========================================================  ==================================================
-
-17 Climber settings
-===================
-
-One set of climber and limiter settings serves every workload class and cap
-of the chip. It is chosen from the spread of the cluster parameters (switched
-capacitance 6 to 12 nF, 512 to 1280 operations per cycle, memory knees from
-1.2 to 2.0 GHz) and from the transition times of the rail and the clocks,
-never from a particular workload's optimum. The epoch is 10 µs and
-CYCLES_PER_US is 400. The set is given in the table below.
-
-==================  ===========  =========  ===================================================
-Field               Register     Value      Reason
-==================  ===========  =========  ===================================================
-DELTA               CLIMB_CFG0   4          Eight codes across a pair give every cluster a work
-                                            difference far above the counter's resolution. A
-                                            cluster parked at an entry top loses δ/2 on average.
-STEP_MIN            CLIMB_CFG0   1          The smallest move is one δ.
-STEP_MAX            CLIMB_CFG0   8          Moves of 4, 8, 16 and then 32 codes cross the table
-                                            (186 codes above the safe code) in 8 pairs.
-FILT_K              CLIMB_CFG0   2          A filter of four pairs. The agreement rule stops its
-                                            lag from carrying a cluster past a knee.
-KAPPA               CLIMB_CFG0   0x08       κ = 1/8. A pair that straddles a knee by one code is
-                                            elastic at δ = 4.
-SETTLE_US           CLIMB_CFG1   7          The computation with its rail estimates (about
-                                            2.3 µs), a rail raise across six entries (1.8 µs) and
-                                            a relock (2 µs) end before the settle point.
-T_SHIFT             CLIMB_CFG2   5          ΔT of one pair is 123,000 to 307,000 operations over
-                                            the 3 µs window, 3,800 to 9,600 after the shift.
-P_SHIFT             CLIMB_CFG2   0          ΔP of one pair is 40 to 250 units.
-DEAD_BAND           CLIMB_DEAD   64         Below 2 % of the G_T of any compute-bound cluster.
-LAMBDA_SHIFT        CLIMB_CFG3   4          The cap rule balances at λ = 10·μ, with μ the
-                                            cluster's throughput per watt in ops/ns per W.
-LAMBDA_SHIFT        LAMBDA_CFG   0          While the budget cuts, λ rises by the guard band
-                                            each epoch and reaches a poorer cluster's balance
-                                            within about ten epochs.
-LAMBDA_MIN          LAMBDA_RANGE 0          No price without a binding cap.
-LAMBDA_MAX          LAMBDA_RANGE 4000       μ lies between 38 and 240 over the cluster spread and
-                                            the usable rail voltages, so λ stays below 2,400.
-GUARD0..2           GUARD01, 2   LIMIT/128  The budget and λ count from the limit less the guard,
-                                            so a wider guard leaves power unused at every cap.
-==================  ===========  =========  ===================================================
-
-PHASE_THR keeps its reset value. The settings assume the fast window's
-reset time constant (ALPHA0 and the shift of window 0 at their reset values).
