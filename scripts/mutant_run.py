@@ -201,7 +201,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600, help="wall seconds per test")
-    parser.add_argument("--proof-timeout", type=int, default=900, help="wall seconds per proof")
+    parser.add_argument("--proof-timeout", type=int, default=1800, help="wall seconds per proof")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
@@ -229,23 +229,24 @@ def main():
         if test in broken:
             print(f"mutant_run: '{test}' does not pass on the unchanged sources ({result} {reason})")
 
-    # Proofs one at a time, each spread over all jobs by eqy
+    # Proofs and simulations share one pool, proofs first because the longest
+    # of them sets the run time. Each proof gets two of the jobs.
     outcomes = {}
-    for row in proved:
-        root = prepare(row, work)
-        if root is None:
-            outcomes[row["id"]] = ("LINE-GONE", "the mutated line is not in the source")
-        else:
-            outcomes[row["id"]] = run_proof(root, equivalent[row["id"]][1], args.jobs,
-                                            args.proof_timeout)
-
     for row in tested:
         if row["test"] in broken:
             outcomes[row["id"]] = ("NO-RESULT", "the test fails on the unchanged sources")
     runnable = [r for r in tested if r["test"] not in broken]
+
+    def prove(row):
+        root = prepare(row, work)
+        if root is None:
+            return ("LINE-GONE", "the mutated line is not in the source")
+        return run_proof(root, equivalent[row["id"]][1], 2, args.proof_timeout)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = pool.map(lambda r: judge(r, work, args.timeout), runnable)
-        outcomes.update(zip((r["id"] for r in runnable), results))
+        futures = {r["id"]: pool.submit(prove, r) for r in proved}
+        futures.update({r["id"]: pool.submit(judge, r, work, args.timeout) for r in runnable})
+        outcomes.update({key: future.result() for key, future in futures.items()})
     outcomes = [outcomes[r["id"]] for r in selected]
 
     width = max(len(f"{r['file']}:{r['line']}") for r in selected)
