@@ -38,13 +38,25 @@ include tools/pnr.mk
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all lint test vtest elab synth pnr coverage mutants mutant-draw mutant-prune clean tools-check
+.PHONY: all check lint test vtest elab synth pnr coverage mutants mutant-draw mutant-prune clean tools-check
 
 all: lint test elab
 
+# The checks of CI. The two simulators run side by side, and so do the
+# mutants and the proofs, because the Verilator build, the longest mutant
+# proof and the tail of each run would otherwise leave cores idle.
+MUTANT_JOBS ?= $(JOBS)
+HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+
+check:
+	$(MAKE) --no-print-directory lint elab
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory -j2 -Otarget mutants formal MUTANT_JOBS=$(HALF_JOBS)
+
 lint: lint-verilator lint-slang
 
-test: regress vtest
+test:
+	$(MAKE) --no-print-directory -j2 -Otarget regress vtest
 
 vtest: vtest-run
 
@@ -69,7 +81,7 @@ mutant-prune:
 
 mutants:
 	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
-	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
+	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # Climber optimum table, regenerated after a change to a climb scenario
 .PHONY: optimum
