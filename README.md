@@ -70,17 +70,25 @@ in [formal/README.rst](formal/README.rst).
   bilinearly from an 8×8 voltage-by-temperature table, a calibration scale
   trimmed against measured rail power while telemetry is fresh, and the
   higher of the acknowledged and outstanding voltage codes while it is stale.
+  On the climber's request it forms two rail estimates at given compute
+  voltage codes in the spare multiplier slots of a round.
 - Limiter: three exponentially weighted windows (50 µs to 1 s), a compute
   current filter, headroom, λ, and a fast frequency ceiling that watches all
-  three windows and the current. The compute power falls back to the proxy's
-  rail estimate while the compute telemetry is stale.
+  three windows and the current and starts from the highest code a cluster
+  holds or is being moved to. λ also rises while the climber's budget cuts
+  its step-ups. The compute power falls back to the proxy's rail estimate
+  while the compute telemetry is stale.
 - Climber: simultaneous perturbation of the eight clusters with an LFSR sign
-  pattern in paired epochs, work and power measured from a settle point,
-  throughput, power and rail terms filtered per cluster, a band test for
-  workload phase changes, the cap rule and the energy-efficiency rule with
-  the elasticity bound, adaptive step sizes, anti-windup against the other
-  ceilings, a step-up gate on the limiter's headroom, and every product on one
-  time-shared multiplier.
+  pattern in paired epochs, both halves of a pair held at one V/F entry of
+  the shared rail, work and power measured from a settle point, throughput
+  and power gradients filtered per cluster, a band test for workload phase
+  changes, a step rule that acts only where the raw and filtered directions
+  agree, elasticity against κ in both modes, entry crossings decided from
+  two proxy rail estimates and λ, a step budget from the present power with
+  step-ups halved until they fit, parked clusters reported, adaptive step
+  sizes, anti-windup against the other ceilings, and every product on one
+  time-shared multiplier. One set of firmware settings, the reset values,
+  serves every workload class and cap (specification, section 14.12).
 - Arbiter: per-cluster minimum over mode request, limiter, thermal and
   overcurrent ceilings and the firmware maximum, with the compute rail target
   from 32 parallel compares plus a load-line guard, in three pipeline stages.
@@ -93,7 +101,9 @@ in [formal/README.rst](formal/README.rst).
 - Log: residency per cluster and V/F point in a 256×32 RAM by
   read-modify-write, per-rail residency in flops, 48-bit energy accumulators
   with a snapshot on the low-word read, and a 128-entry event FIFO in a
-  128×64 RAM fed by a per-source event collector.
+  128×64 RAM fed by four-deep per-source event queues served in turn. The
+  thermal, droop and sequencer units hold an event until the log takes it,
+  and only a full queue drops and counts.
 - Arithmetic units (proxy, limiter, climber) hold their register enables low
   between events, measured by an enable census in each bound checker.
 
@@ -106,8 +116,9 @@ in [formal/README.rst](formal/README.rst).
 | `doc/` | Specification and design review |
 | `formal/` | Proof harnesses, SymbiYosys configurations and the proof list |
 | `syn/` | Timing constraints and the explained differences of the flop census |
+| `pnr/` | Layout settings for the ASAP7 flow and its per-corner report hook |
 | `sw/` | C register header |
-| `scripts/` | Mutant draw and run, proofs, coverage and the flop census compare |
+| `scripts/` | Mutant draw and run, proofs, Verilator rows and coverage, the flop census compare and the layout summary |
 | `tools/` | Everything that names the team's EDA tools; see [tools/README.rst](tools/README.rst) for versions and which tool runs each step |
 
 ## Build and test
@@ -115,22 +126,32 @@ in [formal/README.rst](formal/README.rst).
 The test command, also run by `.ci/run`, is:
 
 ```
-make lint test elab mutants formal
+make check
 ```
+
+It runs `make lint elab`, then `make test`, then `make mutants` beside
+`make formal`.
 
 `lint` runs Verilator `-Wall` and slang on the shipped build, with and without
 the bound checkers. `test` runs every row of `dv/regress.list` and
-`dv/regress_*.list` in the simulator with assertions on, then builds the
-testbench with Verilator and runs `smoke`. `elab` checks the whole design for
-latches, combinational loops and undriven or multiply driven nets. `mutants`
-applies each row of `dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its
-test. `formal` runs the proofs listed in `formal/properties.list`.
+`dv/regress_*.list` in the simulator with assertions on (`make regress`), then
+the rows of `dv/vtest.list` in a Verilator build of the same testbench
+(`make vtest`): every droop and thermal row and one or more short rows of
+every other unit. `+RANDSTATE` rows start from random flop values in both
+simulators. `elab` checks the whole design for latches, combinational loops
+and undriven or multiply driven nets. `mutants` applies each row of
+`dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its test, or reruns its
+equivalence proof. `formal` runs the proofs listed in `formal/properties.list`.
 
 Outside CI, `make synth` synthesizes and times the design at the slow corner
 and checks the enable census of the proxy, limiter and climber against the
-synthesized flops, `make coverage` measures line and branch coverage in
-Verilator, and `make optimum` regenerates the climber's optimum table with
-SciPy.
+synthesized flops. `make pnr` synthesizes the block again for the layout
+flow, places and routes it whole for ASAP7 at both corners, prints the layout
+summary, proves the routed netlist equal to the RTL and runs the rows of
+`dv/gls/gls.list` on the routed netlist beside the RTL. `make coverage` runs
+every row in Verilator and measures line, branch and cover-point coverage.
+`make optimum` regenerates the climber's optimum table with SciPy, and
+`make mutant-draw` and `make mutant-prune` add and prune mutant rows.
 
 ## Measured results
 
