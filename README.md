@@ -155,8 +155,9 @@ every row in Verilator and measures line, branch and cover-point coverage.
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target
-that printed it. Targets are the requirements' figures.
+The figures below were measured on this tree, except where a row says
+otherwise. Each names the make target that printed it. Targets are the
+requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
