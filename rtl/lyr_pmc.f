@@ -23,7 +23,10 @@ rtl/lyr_regs_shadow.sv
 rtl/lyr_regs_tables.sv
 rtl/lyr_regs.sv
 rtl/lyr_telem.sv
+rtl/lyr_limit_pkg.sv
 rtl/lyr_limit_lambda.sv
+rtl/lyr_limit_window.sv
+rtl/lyr_limit_ceiling.sv
 rtl/lyr_limit.sv
 rtl/lyr_arb.sv
 rtl/lyr_dvfs_ctrl.sv

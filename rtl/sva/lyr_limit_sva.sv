@@ -59,9 +59,9 @@ module lyr_limit_sva
   // ==========================================================================
   // Register groups
   // ==========================================================================
-  // The widths below add up to every flop of lyr_limit. Synthesis compares
-  // its flop count with GROUP_TOTAL, so a register added to the unit must be
-  // added here too.
+  // The widths below add up to every flop of lyr_limit and its submodules.
+  // Synthesis compares its flop count with GROUP_TOTAL, so a register added
+  // to the unit must be added here too.
   localparam int unsigned NUM_GROUPS = 26;
   localparam int unsigned NUM_CHAN_STEPS = NUM_WINDOWS + 1;
 
@@ -399,31 +399,31 @@ bind lyr_limit lyr_limit_sva u_sva (
     .lambda_valid   (limit.lambda_valid),
     .window         (limit.window),
     .i_filt         (limit.i_filt),
-    .any_hot        (any_hot_q),
+    .any_hot        (u_ceiling.any_hot_q),
     .overshoot      (overshoot_q),
     .iovershoot     (iovershoot_q),
-    .sample_count   (sample_count_q),
-    .restart        (restart_q),
-    .held_max       (held_max_q),
+    .sample_count   (u_window.sample_count_q),
+    .restart        (u_window.restart_q),
+    .held_max       (u_ceiling.held_max_q),
     .budget_cut     (climb.budget_cut),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),
     .en_phase       (en_phase),
-    .en_count       (en_count),
-    .en_acc         (en_acc),
-    .en_diff        (en_diff),
-    .en_mul         (en_mul),
-    .en_round       (en_round),
-    .en_value       (en_value),
+    .en_count       (u_window.en_count),
+    .en_acc         (u_window.en_acc),
+    .en_diff        (u_window.en_diff),
+    .en_mul         (u_window.en_mul),
+    .en_round       (u_window.en_round),
+    .en_value       (u_window.en_value),
     .en_yl          (en_yl),
     .en_over        (en_over),
     .en_overshoot   (en_overshoot),
     .en_margin      (en_margin),
-    .en_excess      (en_excess),
-    .en_step        (en_step),
-    .en_ceiling     (en_ceiling),
-    .en_event       (en_event),
+    .en_excess      (u_ceiling.en_excess),
+    .en_step        (u_ceiling.en_step),
+    .en_ceiling     (u_ceiling.en_ceiling),
+    .en_event       (u_ceiling.en_event),
     .en_lambda_pipe (u_lambda.en_lambda_pipe),
     .en_term        (u_lambda.en_term),
     .en_sum         (u_lambda.en_sum),
