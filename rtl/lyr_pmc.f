@@ -40,6 +40,8 @@ rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
 rtl/lyr_proxy_est.sv
 rtl/lyr_proxy_mul.sv
+rtl/lyr_proxy_round.sv
+rtl/lyr_proxy_power.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv

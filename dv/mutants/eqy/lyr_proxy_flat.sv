@@ -105,9 +105,9 @@ module lyr_proxy_flat
   (* keep *) logic [7:0] tfrac_used;
   (* keep *) logic [15:0] op_b_used;
 
-  assign vfrac_used = (u_proxy.vpoint_q == 3'd7) ? '0 : u_proxy.vfrac_q;
-  assign tfrac_used = (u_proxy.tpoint_q == 3'd7) ? '0 : u_proxy.tfrac_q;
-  assign op_b_used  = (u_proxy.u_mul.op_a_q == '0) ? '0 : u_proxy.u_mul.op_b_q;
+  assign vfrac_used = (u_proxy.u_power.vpoint_q == 3'd7) ? '0 : u_proxy.u_power.vfrac_q;
+  assign tfrac_used = (u_proxy.u_power.tpoint_q == 3'd7) ? '0 : u_proxy.u_power.tfrac_q;
+  assign op_b_used  = (u_proxy.u_power.u_mul.op_a_q == '0) ? '0 : u_proxy.u_power.u_mul.op_b_q;
 
   // Outputs
   assign rail_est_valid = proxy_bus.rail_est_valid;

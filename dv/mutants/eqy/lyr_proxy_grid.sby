@@ -18,11 +18,11 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --top lyr_proxy_flat gold_lyr_pkg.sv gold_lyr_cfg_if.sv gold_lyr_tick_if.sv gold_lyr_telem_if.sv gold_lyr_dvfs_if.sv gold_lyr_therm_if.sv gold_lyr_proxy_if.sv gold_lyr_stat_if.sv gold_lyr_event_if.sv gold_lyr_proxy_capture.sv gold_lyr_proxy_cal.sv gold_lyr_proxy_event.sv gold_lyr_proxy_est.sv gold_lyr_proxy_mul.sv gold_lyr_proxy.sv gold_lyr_proxy_flat.sv
+read_slang --top lyr_proxy_flat gold_lyr_pkg.sv gold_lyr_cfg_if.sv gold_lyr_tick_if.sv gold_lyr_telem_if.sv gold_lyr_dvfs_if.sv gold_lyr_therm_if.sv gold_lyr_proxy_if.sv gold_lyr_stat_if.sv gold_lyr_event_if.sv gold_lyr_proxy_capture.sv gold_lyr_proxy_cal.sv gold_lyr_proxy_event.sv gold_lyr_proxy_est.sv gold_lyr_proxy_mul.sv gold_lyr_proxy_round.sv gold_lyr_proxy_power.sv gold_lyr_proxy.sv gold_lyr_proxy_flat.sv
 prep -flatten -top lyr_proxy_flat
 rename lyr_proxy_flat gold
 design -stash gold
-read_slang --top lyr_proxy_flat gate_lyr_pkg.sv gate_lyr_cfg_if.sv gate_lyr_tick_if.sv gate_lyr_telem_if.sv gate_lyr_dvfs_if.sv gate_lyr_therm_if.sv gate_lyr_proxy_if.sv gate_lyr_stat_if.sv gate_lyr_event_if.sv gate_lyr_proxy_capture.sv gate_lyr_proxy_cal.sv gate_lyr_proxy_event.sv gate_lyr_proxy_est.sv gate_lyr_proxy_mul.sv gate_lyr_proxy.sv gold_lyr_proxy_flat.sv
+read_slang --top lyr_proxy_flat gate_lyr_pkg.sv gate_lyr_cfg_if.sv gate_lyr_tick_if.sv gate_lyr_telem_if.sv gate_lyr_dvfs_if.sv gate_lyr_therm_if.sv gate_lyr_proxy_if.sv gate_lyr_stat_if.sv gate_lyr_event_if.sv gate_lyr_proxy_capture.sv gate_lyr_proxy_cal.sv gate_lyr_proxy_event.sv gate_lyr_proxy_est.sv gate_lyr_proxy_mul.sv gate_lyr_proxy_round.sv gate_lyr_proxy_power.sv gate_lyr_proxy.sv gold_lyr_proxy_flat.sv
 prep -flatten -top lyr_proxy_flat
 rename lyr_proxy_flat gate
 design -stash gate
@@ -34,14 +34,14 @@ setundef -init -zero
 prep -top equiv
 
 [file unmatched.txt]
-u_proxy.vfrac_q
-u_proxy.tfrac_q
-u_proxy.vfrac_next
-u_proxy.tfrac_next
-u_proxy.source_b
-u_proxy.operand_b
-u_proxy.u_mul.operand_b
-u_proxy.u_mul.op_b_q
+u_proxy.u_power.vfrac_q
+u_proxy.u_power.tfrac_q
+u_proxy.u_power.vfrac_next
+u_proxy.u_power.tfrac_next
+u_proxy.u_power.source_b
+u_proxy.u_power.operand_b
+u_proxy.u_power.u_mul.operand_b
+u_proxy.u_power.u_mul.op_b_q
 
 [files]
 gold_lyr_proxy_flat.sv gold/dv/mutants/eqy/lyr_proxy_flat.sv
@@ -59,6 +59,8 @@ gold_lyr_proxy_cal.sv gold/rtl/lyr_proxy_cal.sv
 gold_lyr_proxy_event.sv gold/rtl/lyr_proxy_event.sv
 gold_lyr_proxy_est.sv gold/rtl/lyr_proxy_est.sv
 gold_lyr_proxy_mul.sv gold/rtl/lyr_proxy_mul.sv
+gold_lyr_proxy_round.sv gold/rtl/lyr_proxy_round.sv
+gold_lyr_proxy_power.sv gold/rtl/lyr_proxy_power.sv
 gold_lyr_proxy.sv gold/rtl/lyr_proxy.sv
 gate_lyr_pkg.sv gate/rtl/lyr_pkg.sv
 gate_lyr_cfg_if.sv gate/rtl/lyr_cfg_if.sv
@@ -74,4 +76,6 @@ gate_lyr_proxy_cal.sv gate/rtl/lyr_proxy_cal.sv
 gate_lyr_proxy_event.sv gate/rtl/lyr_proxy_event.sv
 gate_lyr_proxy_est.sv gate/rtl/lyr_proxy_est.sv
 gate_lyr_proxy_mul.sv gate/rtl/lyr_proxy_mul.sv
+gate_lyr_proxy_round.sv gate/rtl/lyr_proxy_round.sv
+gate_lyr_proxy_power.sv gate/rtl/lyr_proxy_power.sv
 gate_lyr_proxy.sv gate/rtl/lyr_proxy.sv
