@@ -346,6 +346,13 @@ module lyr_regs
   );
 
   logic [TERR_W-1:0] table_fail;
+  vcode_t            guard_next;
+
+  // The enable check is registered at the CTRL write and the commit test in
+  // the commit cycle. Both take the guard of the cycle after, which is the
+  // one the units run with.
+  assign guard_next = commit_now ? sh_shadow[SH_RAIL_CFG][VCODE_W-1:0] :
+                                   sh_active[SH_RAIL_CFG][VCODE_W-1:0];
 
   lyr_regs_tables u_tables (
       .clk       (clk),
@@ -363,6 +370,7 @@ module lyr_regs
       .leak      (cfg.leak),
       .act_weight(cfg.act_weight),
       .zone_map  (cfg.zone_map),
+      .guard_c   (guard_next),
       .check_fail(table_fail)
   );
 
@@ -421,15 +429,6 @@ module lyr_regs
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_err_info_q <= '0;
-    end else if (check_pending_q) begin
-      table_err_info_q <= check_fail_q;
-    end
-  end
-
-
   // The outcome of a check is shown to a transfer whose setup cycle is the
   // check cycle itself, so the next transfer always sees it
   logic              ctrl_en_view;
@@ -446,6 +445,27 @@ module lyr_regs
   // write and stays.
   assign cfg.fault_clear     = fault_clear_write;
   assign cfg.table_write     = table_write;
+
+  // A commit made while enabled repeats the usable-entry test on the new
+  // guard, so that a running controller reports a guard it cannot use
+  logic commit_check;
+  logic commit_unusable;
+
+  assign commit_check    = commit_now && ctrl_en_view;
+  assign commit_unusable = commit_check && table_fail[TERR_NO_USABLE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_err_info_q <= '0;
+    end else begin
+      if (check_pending_q) begin
+        table_err_info_q <= check_fail_q;
+      end
+      if (commit_check) begin
+        table_err_info_q[TERR_NO_USABLE] <= table_fail[TERR_NO_USABLE];
+      end
+    end
+  end
 
   // ==========================================================================
   // Commit
@@ -486,7 +506,7 @@ module lyr_regs
   always_comb begin
     irq_set = stat.irq_telem | stat.irq_proxy | stat.irq_limit | stat.irq_climb |
               stat.irq_therm | stat.irq_droop | stat.irq_dvfs | stat.irq_log;
-    irq_set[IRQ_TABLE_ERR] = irq_set[IRQ_TABLE_ERR] || check_refuse;
+    irq_set[IRQ_TABLE_ERR] = irq_set[IRQ_TABLE_ERR] || check_refuse || commit_unusable;
     irq_set[IRQ_COMMIT_DONE] = irq_set[IRQ_COMMIT_DONE] || commit_now;
   end
 

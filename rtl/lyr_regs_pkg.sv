@@ -240,11 +240,12 @@ package lyr_regs_pkg;
   // --------------------------------------------------------------------------
   // TABLE_ERR_INFO bits
   // --------------------------------------------------------------------------
-  localparam int unsigned TERR_W            = 5;
+  localparam int unsigned TERR_W            = 6;
   localparam int unsigned TERR_COMPUTE      = 0;
   localparam int unsigned TERR_UNCORE       = 1;
   localparam int unsigned TERR_SAFE_FCODE   = 2;
   localparam int unsigned TERR_SAFE_VCODE_C = 3;
   localparam int unsigned TERR_SAFE_VCODE_U = 4;
+  localparam int unsigned TERR_NO_USABLE    = 5;
 
 endpackage

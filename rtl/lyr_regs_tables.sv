@@ -25,6 +25,7 @@ module lyr_regs_tables
     output act_weight_t                 act_weight,
     output zone_map_t                   zone_map,
 
+    input  vcode_t            guard_c,
     output logic [TERR_W-1:0] check_fail
 );
 
@@ -176,6 +177,12 @@ module lyr_regs_tables
     assign not_monotone[r] = |step_down[r];
   end
 
+  // A legal table is non-decreasing, so some compute entry is usable exactly
+  // when entry 0 is
+  logic [VCODE_W:0] first_guarded;
+
+  assign first_guarded = {1'b0, vf[RAIL_COMPUTE][0].vcode} + {1'b0, guard_c};
+
   always_comb begin
     check_fail = '0;
     check_fail[TERR_COMPUTE] = not_monotone[RAIL_COMPUTE];
@@ -184,6 +191,7 @@ module lyr_regs_tables
                                     (safe.safe_fcode > vf[RAIL_COMPUTE][0].fcode);
     check_fail[TERR_SAFE_VCODE_C] = safe.safe_vcode[RAIL_COMPUTE] < vf[RAIL_COMPUTE][0].vcode;
     check_fail[TERR_SAFE_VCODE_U] = safe.safe_vcode[RAIL_UNCORE] < vf[RAIL_UNCORE][0].vcode;
+    check_fail[TERR_NO_USABLE]    = first_guarded[VCODE_W];
   end
 
 endmodule

@@ -268,6 +268,33 @@ module lyr_regs_sva
     (started && !ctrl_en_q) |=> !ctrl_en_q || check_ok_prev)
   else $error("CTRL.EN set without a passed enable check");
 
+  // Usable compute entry under the active guard
+  logic first_usable;
+  logic enabled_view;
+  logic enabled_prev;
+
+  assign first_usable = ({1'b0, vf[RAIL_COMPUTE][0].vcode} +
+                         {1'b0, sh_active[SH_RAIL_CFG][VCODE_W-1:0]}) <= (VCODE_W + 1)'(VCODE_MAX);
+  assign enabled_view = ctrl_en_q || (check_pending_q && (check_fail_q == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_prev <= 1'b0;
+    end else begin
+      enabled_prev <= enabled_view;
+    end
+  end
+
+  a_enable_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (check_pending_q && (check_fail_q == '0)) |-> first_usable)
+  else $error("enable accepted with compute entry 0 unusable under the active guard");
+
+  a_commit_unusable_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfg_commit && enabled_prev && !first_usable) |-> irq_status_q[IRQ_TABLE_ERR])
+  else $error("commit left no usable compute entry while enabled and TABLE_ERR is not set");
+
   // --------------------------------------------------------------------------
   // Interrupts
   // --------------------------------------------------------------------------
@@ -296,6 +323,9 @@ module lyr_regs_sva
 
   c_enable_refused :
   cover property (@(posedge clk) disable iff (!rst_n) check_pending_q && (check_fail_q != '0));
+
+  c_commit_unusable :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_commit && enabled_prev && !first_usable);
 
   c_enable_accepted :
   cover property (@(posedge clk) disable iff (!rst_n) check_pending_q && (check_fail_q == '0));
