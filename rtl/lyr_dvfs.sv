@@ -160,7 +160,12 @@ module lyr_dvfs
       .current(fmax_target_current)
   );
 
-  lyr_dvfs_fmax u_fmax_top (
+  // With no usable entry the top is the fcode of entry 0. A guard committed
+  // during the quiet period can leave none, and the start-up must still
+  // reach the safe goals from where it counts the clusters.
+  lyr_dvfs_fmax #(
+      .FIRST_IF_NONE(1'b1)
+  ) u_fmax_top (
       .clk    (clk),
       .rst_n  (rst_n),
       .code   (VCODE_MAX),

@@ -4,7 +4,10 @@
 
 module lyr_dvfs_fmax
   import lyr_pkg::*;
-(
+#(
+    // With no fitting entry the result is the fcode of entry 0 instead of 0
+    parameter bit FIRST_IF_NONE = 1'b0
+) (
     input  logic      clk,
     input  logic      rst_n,
     input  vcode_t    code,
@@ -75,7 +78,7 @@ module lyr_dvfs_fmax
   logic   stage2_valid_q;
 
   always_comb begin
-    select = '0;
+    select = FIRST_IF_NONE ? vf[0].fcode : '0;
     for (int j = 0; j < VF_ENTRIES; j++) begin
       if (fits_q[j]) begin
         select = vf[j].fcode;
