@@ -209,11 +209,10 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Unanswered commands and cycles since the last command or answer, counted
   // at the pins. The count restarts after the quiet period, whose answers the
-  // sequencer ignores. The drain time is the one in force at the last command
-  // or answer, or any smaller DRAIN committed since, because the rail
-  // restarts its timer with the new value when it abandons a command. A
-  // command leaves the sequencer one cycle after it is decided, so the DRAIN
-  // of the cycle before counts as well.
+  // sequencer ignores. The drain time is the DRAIN in force at the last
+  // command or answer, whatever is committed after it. A command leaves the
+  // sequencer one cycle after it is decided, so it takes the DRAIN of the
+  // cycle before.
   localparam int unsigned SINCE_W = 22;
 
   logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] unanswered_q;
@@ -225,10 +224,6 @@ module lyr_dvfs_formal
   always_ff @(posedge clk) begin
     drain_q <= dvfs_cfg.reg_drain;
   end
-
-  function automatic logic [15:0] min_drain(input logic [SINCE_W-1:0] a, input logic [15:0] b);
-    return (a < SINCE_W'(b)) ? a[15:0] : b;
-  endfunction
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -253,13 +248,10 @@ module lyr_dvfs_formal
           since_q[r] <= since_q[r] + 1'b1;
         end
         if (reg_cmd_valid[r]) begin
-          drain_cycles_q[r] <= SINCE_W'(min_drain(drain_q, dvfs_cfg.reg_drain)) << 4;
+          drain_cycles_q[r] <= SINCE_W'(drain_q) << 4;
           last_code_q[r]    <= reg_vcode[r];
         end else if (reg_ack[r]) begin
           drain_cycles_q[r] <= SINCE_W'(dvfs_cfg.reg_drain) << 4;
-        end else begin
-          drain_cycles_q[r] <= SINCE_W'(min_drain(SINCE_W'(drain_cycles_q[r] >> 4),
-                                                  dvfs_cfg.reg_drain)) << 4;
         end
       end
     end
@@ -282,8 +274,9 @@ module lyr_dvfs_formal
 
     // Induction helpers: the pin count never exceeds the rail's own count of
     // unanswered issues, and the rail's drain timer never ends before the
-    // drain time seen at the pins. The timer falls by one every 16 cycles,
-    // so 16 x timer - prescaler phase falls by one every cycle.
+    // drain time seen at the pins. The timer falls by one every 16 cycles
+    // while no command is in flight, so 16 x timer - prescaler phase then
+    // falls by one every cycle, and it holds in flight.
     h_count_within :
     assert property (@(posedge clk)
         !rst_n || (({1'b0, unanswered_q[r]} + (ISSUE_CNT_W + 1)'(u_dvfs.g_rail[r].u_rail.cmd_q)) <=

@@ -158,8 +158,9 @@ module lyr_dvfs_rail
   // Unanswered issues and drain timer
   // --------------------------------------------------------------------------
   // The drain timer counts prescaler ticks from DRAIN + 1, so it never ends
-  // before 16 x DRAIN cycles. An abandoned command reloads it as well, so the
-  // rail waits for late answers and for the safe target before it issues.
+  // before 16 x DRAIN cycles. It holds while a command is in flight, so after
+  // an abandonment the rail still waits a full drain time for late answers
+  // and for the safe target, under the DRAIN loaded at the last issue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_q <= '0;
@@ -179,9 +180,9 @@ module lyr_dvfs_rail
       drain_q <= '0;
     end else if (init) begin
       drain_q <= '0;
-    end else if (issue || retry || abandon || take_ack) begin
+    end else if (issue || retry || take_ack) begin
       drain_q <= drain_t'(drain) + drain_t'(1);
-    end else if (prescale_tick && (drain_q != '0)) begin
+    end else if (prescale_tick && !in_flight_q && (drain_q != '0)) begin
       drain_q <= drain_q - drain_t'(1);
     end
   end

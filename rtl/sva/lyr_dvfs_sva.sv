@@ -151,9 +151,8 @@ module lyr_dvfs_sva
   // Unanswered commands and the cycles since the last command or answer are
   // counted here from the pins, independently of the rail controller. The
   // count is dropped once the drain time has passed, as the rail does. The
-  // drain time is the DRAIN in force at the last command or answer, or any
-  // smaller DRAIN committed since, because an abandoned command restarts the
-  // rail's timer with the new value.
+  // drain time is the DRAIN in force at the last command or answer, and a
+  // later commit leaves it unchanged.
   localparam int unsigned SINCE_W = 22;
 
   logic   [NUM_RAILS-1:0][ISSUE_CNT_W-1:0] shadow_issued_q;
@@ -161,10 +160,6 @@ module lyr_dvfs_sva
   logic   [NUM_RAILS-1:0][    SINCE_W-1:0] drain_cycles_q;
   vcode_t [NUM_RAILS-1:0]                  last_code_q;
   logic   [         15:0]                  drain_q;
-
-  function automatic logic [15:0] min_drain(input logic [SINCE_W-1:0] a, input logic [15:0] b);
-    return (a < SINCE_W'(b)) ? a[15:0] : b;
-  endfunction
 
   always_ff @(posedge clk) begin
     drain_q <= drain;
@@ -195,12 +190,10 @@ module lyr_dvfs_sva
 
         // A command was decided in the cycle before, under that DRAIN
         if (reg_cmd_valid[r]) begin
-          drain_cycles_q[r] <= SINCE_W'(min_drain(SINCE_W'(drain_q), drain)) << 4;
+          drain_cycles_q[r] <= SINCE_W'(drain_q) << 4;
           last_code_q[r]    <= reg_vcode[r];
         end else if (reg_ack[r]) begin
           drain_cycles_q[r] <= SINCE_W'(drain) << 4;
-        end else begin
-          drain_cycles_q[r] <= SINCE_W'(min_drain(drain_cycles_q[r] >> 4, drain)) << 4;
         end
       end
     end
