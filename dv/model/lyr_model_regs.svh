@@ -87,7 +87,7 @@ class lyr_reg_model;
   bit               enabled;
   bit               commit_pending;
   logic      [31:0] irq_status;
-  logic      [ 4:0] table_err_info;
+  logic      [ 5:0] table_err_info;
 
   function new();
     build_map();
@@ -137,7 +137,7 @@ class lyr_reg_model;
     add("IRQ_ENABLE", ADDR_IRQ_ENABLE, ACC_RW, 32'h0, IRQ_MASK);
     add("TIMESTAMP", ADDR_TIMESTAMP, ACC_RO, 32'h0, '1, READ_VOLATILE);
     add("EPOCH_COUNT", ADDR_EPOCH_COUNT, ACC_RO, 32'h0, '1, READ_VOLATILE);
-    add("TABLE_ERR_INFO", ADDR_TABLE_ERR_INFO, ACC_RO, 32'h0, 32'h1F);
+    add("TABLE_ERR_INFO", ADDR_TABLE_ERR_INFO, ACC_RO, 32'h0, 32'h3F);
 
     // Unit status words: values below hold while disabled with no rail
     // samples. A word of a unit that is not built holds its tied value. With
@@ -328,9 +328,14 @@ class lyr_reg_model;
     return value[base+4*index][15:0];
   endfunction
 
+  // Compute entry 0 past the code range under the active LL_GUARD_C
+  function bit first_unusable();
+    return int'(vf_entry(0, 0) [15:8]) + int'(value[active_of(ADDR_RAIL_CFG)][7:0]) > 255;
+  endfunction
+
   // Causes a refused enable would report, as in TABLE_ERR_INFO
-  function logic [4:0] enable_errors();
-    logic [ 4:0] errors;
+  function logic [5:0] enable_errors();
+    logic [ 5:0] errors;
     logic [31:0] safe;
     errors = '0;
     for (int rail = 0; rail < 2; rail++) begin
@@ -358,6 +363,7 @@ class lyr_reg_model;
     if (safe[23:16] < vf_entry(1, 0) [15:8]) begin
       errors[TERR_SAFE_VCODE_U] = 1'b1;
     end
+    errors[TERR_NO_USABLE] = first_unusable();
     return errors;
   endfunction
 
@@ -375,6 +381,12 @@ class lyr_reg_model;
     end
     commit_pending = 1'b0;
     irq_status[IRQ_BIT_COMMIT_DONE] = 1'b1;
+
+    // A commit made while enabled tests the new guard as an enable would
+    if (enabled) begin
+      table_err_info[TERR_NO_USABLE] = first_unusable();
+      if (first_unusable()) irq_status[IRQ_BIT_TABLE_ERR] = 1'b1;
+    end
   endfunction
 
   function void set_irq(input int bit_index);
@@ -473,7 +485,7 @@ class lyr_reg_model;
       ADDR_STATUS:         data = status_value();
       ADDR_COMMIT:         data = {31'h0, commit_pending};
       ADDR_IRQ_STATUS:     data = irq_status;
-      ADDR_TABLE_ERR_INFO: data = {27'h0, table_err_info};
+      ADDR_TABLE_ERR_INFO: data = {26'h0, table_err_info};
       ADDR_FAULT_CLEAR:    data = 32'h0;
       ADDR_CTRL:           data = value[ADDR_CTRL];
       ADDR_HEADROOM:       data = quiet_headroom();

@@ -90,9 +90,9 @@ class seq_config;
     return 1'b0;
   endfunction
 
-  // Highest usable frequency code
+  // Highest usable frequency code, or that of entry 0 with none usable
   function int table_top();
-    int top = 0;
+    int top = vf_fcode[0][0];
     for (int i = 0; i < 32; i++) if (usable(i)) top = vf_fcode[0][i];
     return top;
   endfunction
@@ -266,6 +266,7 @@ class seq_model;
   int              retry_count      [2];
   longint          issue_cycle      [2];
   longint          drain_start      [2];
+  longint          drain_len        [2];
   longint          timeout_len      [2];
   bit              issued_in_safe   [2];
   bit              final_fault      [2];
@@ -365,6 +366,7 @@ class seq_model;
     retry_count[r]    = 0;
     issue_cycle[r]    = 0;
     drain_start[r]    = 0;
+    drain_len[r]      = 0;
     timeout_len[r]    = 0;
     retry_late[r]     = 0;
   endfunction
@@ -461,15 +463,16 @@ class seq_model;
   // --------------------------------------------------------------------------
   // Rail events
   // --------------------------------------------------------------------------
+  // The drain time is the DRAIN in force at the last issue or acknowledge
   function void drain_tick(int r, longint cycle);
-    if (!in_flight[r] && outstanding[r] > 0 && cycle - drain_start[r] >= cfg.drain_cycles()) begin
+    if (!in_flight[r] && outstanding[r] > 0 && cycle - drain_start[r] >= drain_len[r]) begin
       outstanding[r] = 0;
     end
   endfunction
 
-  // The command is given up after its last retry. The drain time restarts at
-  // the earliest cycle the abandonment can fall in, so that a late one is
-  // never reported.
+  // The command is given up after its last retry. The drain time, still the
+  // one of the last issue, restarts at the earliest cycle the abandonment can
+  // fall in, so that a late one is never reported.
   function void abandon(int r, longint cycle);
     if (in_flight_code[r] < acked[r]) acked[r] = in_flight_code[r];
     in_flight[r]   = 0;
@@ -548,6 +551,7 @@ class seq_model;
     outstanding[r]++;
     issue_cycle[r] = cycle;
     drain_start[r] = cycle;
+    drain_len[r]   = cfg.drain_cycles();
   endfunction
 
   function void on_reg_ack(int r, longint cycle);
@@ -555,6 +559,7 @@ class seq_model;
     if (outstanding[r] == 0) return;
     outstanding[r]--;
     drain_start[r] = cycle;
+    drain_len[r]   = cfg.drain_cycles();
     if (in_flight[r]) begin
       acked[r]     = in_flight_code[r];
       in_flight[r] = 0;

@@ -253,6 +253,7 @@ package lyr_regmap_pkg;
   localparam int unsigned TERR_SAFE_FCODE = 2;
   localparam int unsigned TERR_SAFE_VCODE_C = 3;
   localparam int unsigned TERR_SAFE_VCODE_U = 4;
+  localparam int unsigned TERR_NO_USABLE = 5;
 
   // TIMEBASE fields
   localparam int unsigned TIMEBASE_CPU_LSB = 0;

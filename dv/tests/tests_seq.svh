@@ -1297,25 +1297,48 @@ task automatic test_seq_random(input int seed);
 endtask
 
 // ============================================================================
-// Arbiter table ends
+// Usable compute entries
 // ============================================================================
-// Every compute entry has a guarded code above 255, so no entry is usable.
-// Every grant is SAFE.FCODE and the compute target is 255. The check is made
-// while disabled, because the specification does not say what start-up does
-// with no usable entry. A lower guard then makes the entries usable again.
-localparam int SEQ_HIGH_VCODE_BASE = 200;
-localparam int SEQ_HIGH_GUARD_C    = 60;
+// With the default tables entry 0 has voltage code 40, so a guard of 216
+// leaves no usable entry and a guard of 215 leaves entry 0 alone.
+localparam int SEQ_GUARD_NONE   = 216;
+localparam int SEQ_GUARD_FIRST  = 215;
+localparam int SEQ_SHORT_EPOCH  = 10;
+localparam int SEQ_COMMIT_LEAD  = 2000;
 
-task automatic test_arb_no_usable_entry();
-  vf_table_t   compute;
+task automatic seq_expect_table_err(input string where, input logic [31:0] info);
   logic [31:0] value;
+  apb_read_ok(ADDR_TABLE_ERR_INFO, value);
+  if (value != info) error($sformatf("%s: TABLE_ERR_INFO 0x%02h, expected 0x%02h", where, value, info));
+endtask
 
-  set_max_cycles(4_000_000);
-  compute = default_vf_table();
-  for (int i = 0; i < VF_ENTRIES; i++) compute[i].vcode = VCODE_W'(SEQ_HIGH_VCODE_BASE + i);
-  seq_prepare_tables(compute, default_vf_table(), SEQ_SAFE_FCODE, SEQ_HIGH_GUARD_C);
-  set_safe(fcode_t'(SEQ_SAFE_FCODE), vcode_t'(SEQ_HIGH_VCODE_BASE), vcode_t'(SEQ_SAFE_VCODE_U));
-  seq_cfg.safe_vcode[RAIL_COMPUTE] = SEQ_HIGH_VCODE_BASE;
+task automatic seq_expect_no_table_irq(input string where);
+  logic [31:0] irq_status;
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_BIT_TABLE_ERR]) error($sformatf("%s: IRQ_STATUS.TABLE_ERR set", where));
+endtask
+
+// Epochs of 10 µs, so that a commit is made within 4,000 cycles
+task automatic seq_short_epochs();
+  apb_write_ok(ADDR_TIMEBASE, 32'(400) | (32'(SEQ_SHORT_EPOCH) << TIMEBASE_EPOCH_LSB));
+endtask
+
+task automatic seq_commit_guard(input int guard_c);
+  seq_write_rail_cfg(guard_c, SEQ_SLEW);
+  commit_and_wait();
+endtask
+
+// The enable is refused with TABLE_ERR_INFO bit 5 alone, and nothing is
+// commanded. While disabled every grant is SAFE.FCODE and the compute target
+// is 255.
+task automatic test_enable_no_usable_entry();
+  logic [31:0] value;
+  logic [31:0] status;
+  int          issues;
+  int          requests;
+
+  set_max_cycles(2_000_000);
+  seq_prepare(SEQ_GUARD_NONE);
   seq_fixed_all(200);
   wait_cycles(16);
 
@@ -1326,11 +1349,198 @@ task automatic test_arb_no_usable_entry();
   apb_read_ok(ADDR_RAIL_STATUS, value);
   if (value[23:16] != 8'hFF) error($sformatf("compute target %0d, expected 255", value[23:16]));
 
-  seq_write_rail_cfg(SEQ_HIGH_GUARD_C - 40, SEQ_SLEW);
-  commit_and_wait();
+  seq_monitor_on = 1'b1;
+  issues         = seq_ref.history.size();
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_TABLE_ERR);
+  seq_ctrl(1'b1, 1'b0);
+  apb_read_ok(ADDR_STATUS, status);
+  if (status[STATUS_ENABLED]) error("enable with no usable compute entry was accepted");
+  apb_read_ok(ADDR_CTRL, value);
+  if (value[CTRL_EN]) error("CTRL.EN set after a refused enable");
+  seq_expect_table_err("refused", 32'h1 << TERR_NO_USABLE);
+  seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
+
+  wait_cycles(3 * seq_cfg.quiet_cycles());
+  requests = seq_ref.history.size() - issues;
+  if (requests != 0) error($sformatf("%0d commands or requests after a refused enable", requests));
+  seq_expect_state("after the refused enable", 1'b0, 1'b0, 1'b0, 1'b1);
+endtask
+
+// Entry 0 alone is usable: the start-up reaches RUNNING, the grants stop at
+// its fcode and the rail settles at its guarded code of 255
+task automatic test_enable_first_entry_only();
+  set_max_cycles(4_000_000);
+  seq_prepare(SEQ_GUARD_FIRST);
+  seq_fixed_all(200);
+  seq_enable();
+  seq_expect_table_err("enabled", 32'h0);
+  seq_wait_settled();
+  seq_check_settled("entry 0 only");
+
+  seq_ctrl(1'b1, 1'b1);
+  seq_wait_settled();
+  seq_check_settled("safe point", 1'b1);
+  seq_ctrl(1'b1, 1'b0);
+  seq_wait_settled();
+  seq_check_settled("after the safe point");
+endtask
+
+// A guard committed while enabled that leaves no usable entry is reported as
+// a table error. The controller stays enabled, the clusters fall to the safe
+// code and the rail rises to 255 until a later commit restores the guard. A
+// commit while disabled reports nothing, and the next enable is refused.
+task automatic test_guard_commit_no_usable_entry();
+  logic [31:0] status;
+  longint      tick_cycle;
+  longint      period;
+
+  set_max_cycles(6_000_000);
+  seq_short_epochs();
+  seq_prepare();
+  seq_fixed_all(180);
   seq_enable();
   seq_wait_settled();
-  seq_check_settled("guard lowered");
+  seq_check_settled("start-up");
+
+  // Running
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_TABLE_ERR);
+  seq_commit_guard(SEQ_GUARD_NONE);
+  seq_expect_table_err("guard committed while running", 32'h1 << TERR_NO_USABLE);
+  seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
+  seq_expect_state("guard committed while running", 1'b1, 1'b1, 1'b0, 1'b0);
+  seq_wait_settled();
+  seq_check_settled("no usable entry");
+
+  seq_commit_guard(SEQ_GUARD_C);
+  seq_expect_table_err("guard restored", 32'h0);
+  seq_expect_no_table_irq("guard restored");
+  seq_wait_settled();
+  seq_check_settled("guard restored");
+
+  // Disabled
+  seq_disable();
+  seq_commit_guard(SEQ_GUARD_NONE);
+  seq_expect_table_err("guard committed while disabled", 32'h0);
+  seq_expect_no_table_irq("guard committed while disabled");
+  seq_ctrl(1'b1, 1'b0);
+  apb_read_ok(ADDR_STATUS, status);
+  if (status[STATUS_ENABLED]) error("enable with no usable compute entry was accepted");
+  seq_expect_table_err("refused", 32'h1 << TERR_NO_USABLE);
+  seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
+
+  // Quiet period: the enable passes on the active guard, and the commit that
+  // leaves no usable entry lands 2,000 cycles into the quiet period
+  seq_commit_guard(SEQ_GUARD_C);
+  apb_write_ok(ADDR_RAIL_CFG, (32'(SEQ_SLEW) << 28) | (32'(SEQ_SLEW) << 24) |
+                              (32'(SEQ_UNCORE_SEL) << 16) | 32'(SEQ_GUARD_NONE));
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  tick_cycle = cycle_count;
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  period     = cycle_count - tick_cycle;
+  tick_cycle = cycle_count;
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  wait_until_cycle(tick_cycle + period - SEQ_COMMIT_LEAD);
+  seq_cfg.ll_guard[RAIL_COMPUTE] = SEQ_GUARD_NONE;
+  fork
+    seq_enable();
+    begin
+      do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+      if (u_dut.dvfs_bus.quiet !== 1'b1) error("the guard was committed outside the quiet period");
+    end
+  join
+  seq_expect_table_err("guard committed in the quiet period", 32'h1 << TERR_NO_USABLE);
+  seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
+  seq_wait_settled();
+  seq_check_settled("start-up with no usable entry");
+endtask
+
+// ============================================================================
+// DRAIN committed while a command is unanswered
+// ============================================================================
+// The compute regulator answers none of the three issues of a raise, and a
+// shorter DRAIN is committed before the last one times out. The abandoned
+// command keeps the drain time loaded at its last issue, so the safe point's
+// lowering waits the long DRAIN from the abandonment. After the fault clear
+// the new DRAIN applies from the next acknowledge.
+localparam int SEQ_DRAIN_SHORT = 'h40;
+
+task automatic test_drain_commit_unanswered();
+  longint last_retry;
+  longint timeout;
+  longint long_drain;
+  longint drain_start;
+  longint issued_at;
+  int     issues_before;
+
+  set_max_cycles(4_000_000);
+  seq_short_epochs();
+  seq_prepare();
+  seq_fixed_all(100);
+
+  // The phase model tells the model which issues fall in the safe point
+  seq_phase_watch = 1'b1;
+  seq_enable();
+  seq_wait_settled();
+  long_drain = seq_cfg.drain_cycles();
+
+  // Raise never answered
+  u_plant.u_reg_compute.no_ack = 1'b1;
+  seq_fixed_all(160);
+  while (seq_ref.count(SEQ_REG_RETRY, RAIL_COMPUTE) < seq_cfg.retries) @(posedge clk);
+  last_retry = seq_ref.issue_cycle[RAIL_COMPUTE];
+  timeout    = seq_ref.timeout_len[RAIL_COMPUTE];
+
+  apb_write_ok(ADDR_REG_DRAIN, 32'(SEQ_DRAIN_SHORT));
+  commit_and_wait();
+  seq_cfg.drain = SEQ_DRAIN_SHORT;
+  u_plant.u_invariants.drain_cycles = seq_cfg.drain_cycles();
+  if (!seq_ref.in_flight[RAIL_COMPUTE] || cycle_count >= last_retry + timeout) begin
+    error("DRAIN committed after the last retry timed out");
+  end
+
+  // Abandoned, then the safe point lowers the rail after the old drain time
+  issues_before = seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE);
+  while (seq_ref.in_flight[RAIL_COMPUTE]) @(posedge clk);
+  u_plant.u_reg_compute.no_ack = 1'b0;
+  while (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before &&
+         cycle_count < last_retry + timeout + 2 * long_drain) begin
+    @(posedge clk);
+  end
+  issued_at = seq_ref.issue_cycle[RAIL_COMPUTE];
+  if (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before) begin
+    error("no compute command after the abandonment");
+  end else if (issued_at < last_retry + timeout + long_drain) begin
+    error($sformatf("compute code issued %0d cycles after the last retry, timeout %0d, drain %0d",
+                    issued_at - last_retry, timeout, long_drain));
+  end
+  seq_expect_status(STATUS_SAFE, 1'b1, "SAFE");
+  seq_expect_irq(IRQ_BIT_SAFE, "SAFE");
+  seq_wait_settled();
+  seq_check_settled("safe point", 1'b1);
+
+  // Back at the fixed point, then one acknowledge lost under the new DRAIN
+  seq_fault_clear();
+  seq_wait_settled();
+  seq_check_settled("after fault clear");
+  u_plant.u_reg_compute.drop_ack_count = 1;
+  seq_fixed_all(200);
+  seq_wait_settled();
+  drain_start   = seq_ref.drain_start[RAIL_COMPUTE];
+  issues_before = seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE);
+  seq_fixed_all(230);
+  while (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before &&
+         cycle_count < drain_start + long_drain) begin
+    @(posedge clk);
+  end
+  issued_at = seq_ref.issue_cycle[RAIL_COMPUTE];
+  if (seq_ref.count(SEQ_REG_ISSUE, RAIL_COMPUTE) == issues_before) begin
+    error("new DRAIN not in force after the next acknowledge");
+  end else if (issued_at < drain_start + seq_cfg.drain_cycles()) begin
+    error($sformatf("new compute code %0d cycles after the last ack, drain is %0d",
+                    issued_at - drain_start, seq_cfg.drain_cycles()));
+  end
+  seq_wait_settled();
+  seq_check_settled("after the new drain");
 endtask
 
 // The uncore target saturates at 255 when the guard takes the selected entry
@@ -1417,7 +1627,10 @@ task automatic run_seq_test(input string name, output bit found);
     "disable_during_start_up":            test_disable_during_start_up();
     "disable_before_start_command":       test_disable_before_start_command();
     "fault_clear_meets_clock_fault":      test_fault_clear_meets_clock_fault();
-    "arb_no_usable_entry":                test_arb_no_usable_entry();
+    "enable_no_usable_entry":             test_enable_no_usable_entry();
+    "enable_first_entry_only":            test_enable_first_entry_only();
+    "guard_commit_no_usable_entry":       test_guard_commit_no_usable_entry();
+    "drain_commit_unanswered":            test_drain_commit_unanswered();
     "arb_uncore_saturated":               test_arb_uncore_saturated();
     "table_write_while_stopping":         test_table_write_while_stopping();
     default: begin
