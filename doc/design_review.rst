@@ -283,6 +283,37 @@ regression test that now holds it.
      - CEIL_CFG.FALL_US spaces the falls. The tests use 5 µs, and the mean
        is 2.5 % under the cap.
      - ``cap_steady``, ``cap_step``, ``workload_step``
+   * - D9
+     - An enable with every guarded compute code above 255 passed the enable
+       check. The start-up counted the clusters at a table top of 0, from
+       which no increase fits, so it never reached RUNNING.
+     - High
+     - The enable check also tests that compute entry 0 is usable under the
+       active LL_GUARD_C, and TABLE_ERR_INFO bit 5 reports it. With no usable
+       entry the table top is the ``fcode`` of entry 0.
+     - ``enable_no_usable_entry``, ``enable_first_entry_only``
+   * - D10
+     - A guard committed while enabled that left no usable entry was not
+       reported. The clusters settled one code below SAFE.FCODE while
+       running, and a start-up that met such a commit in its quiet period
+       never reached RUNNING.
+     - Medium
+     - A commit made while enabled repeats the usable-entry test, writes
+       TABLE_ERR_INFO bit 5 and sets IRQ_STATUS.TABLE_ERR. The controller
+       stays enabled at the safe grants and compute code 255 until a commit
+       restores the guard.
+     - ``guard_commit_no_usable_entry``
+   * - D11
+     - A DRAIN shortened by a commit while a command was unanswered was taken
+       up at the command's abandonment, because the abandonment reloaded the
+       drain timer. The safe point's lowering went out about 1,000 cycles
+       after the last retry timed out, under the new DRAIN, instead of a full
+       drain time of the old one after it.
+     - Medium
+     - The drain timer is loaded only at an issue or acknowledge and holds
+       while a command is in flight, so a commit takes effect at the next
+       issue or acknowledge.
+     - ``drain_commit_unanswered``, ``one_in_flight``
 
 4 Review of the unit designs
 ============================

@@ -440,7 +440,8 @@ events below.
 =====  ==============  ====================================================
 Bit    Name            Set when
 =====  ==============  ====================================================
-0      TABLE_ERR       An enable is refused
+0      TABLE_ERR       An enable is refused, or a commit made while enabled
+                       leaves no usable compute entry (section 5.3)
 1      COMMIT_DONE     A commit is made
 2      REG_RETRY       A regulator command is retried
 3      REG_FAULT       A final regulator fault is raised
@@ -472,8 +473,10 @@ EPOCH_COUNT         [31:0] epoch boundaries since reset, wraps
 TABLE_ERR_INFO      [0] compute table not monotone, [1] uncore table not
                     monotone, [2] SAFE.FCODE zero or above compute entry 0,
                     [3] SAFE.VCODE_C below compute entry 0, [4] SAFE.VCODE_U
-                    below uncore entry 0. Written at each refused enable,
-                    cleared at a successful one.
+                    below uncore entry 0, [5] no usable compute entry.
+                    Written at each refused enable, cleared at a successful
+                    one. Bit 5 is also written at each commit made while
+                    enabled (section 5.3).
 DROOP_STATUS        [7:0] droop active per cluster, [15:8] ``stretch_req``
                     per cluster
 THROTTLE            [3c+2:3c] throttle level at the pins, cluster c
@@ -548,15 +551,34 @@ check. From the cycle after that write, table writes complete with
 - both V/F tables are legal (section 1.2),
 - SAFE.FCODE is non-zero and at most ``fcode`` of compute entry 0,
 - SAFE.VCODE_C is at least ``vcode`` of compute entry 0,
-- SAFE.VCODE_U is at least ``vcode`` of uncore entry 0.
+- SAFE.VCODE_U is at least ``vcode`` of uncore entry 0,
+- compute entry 0 is usable, that is its ``vcode`` plus LL_GUARD_C is at most
+  255.
+
+A legal compute table is non-decreasing, so it has a usable entry if and only
+if entry 0 is usable. The last test takes the LL_GUARD_C that is active in
+the check cycle, which includes a commit made in the cycle of the CTRL write.
+A commit that is still pending at the check is tested when it is made.
 
 If every test passes, CTRL.EN and STATUS.ENABLED are set. Otherwise CTRL.EN
 stays 0, TABLE_ERR_INFO records the failing tests, IRQ_STATUS.TABLE_ERR is set
 and the tables are writable again. Either way the outcome is visible to the
 next APB transfer, even one whose setup cycle is the check cycle. The units see
 the enable from the cycle after the check. A write of CTRL also writes
-SAFE_REQ, whatever the outcome of the check. Writing CTRL.EN = 1 while enabled has no effect. Writing
-CTRL.EN = 0 disables the controller at once (section 10.5).
+SAFE_REQ, whatever the outcome of the check. Writing CTRL.EN = 1 while
+enabled has no effect. Writing CTRL.EN = 0 disables the controller at once
+(section 10.5).
+
+A commit made while the controller is enabled, that is with STATUS.ENABLED
+set in the commit cycle, repeats the usable-entry test with the new
+LL_GUARD_C and writes the result to TABLE_ERR_INFO bit 5. If compute entry 0
+is then unusable, IRQ_STATUS.TABLE_ERR is set as well. The commit is still
+made in full and the controller stays enabled. Until a later commit makes
+entry 0 usable again, the arbiter grants SAFE.FCODE to every cluster and
+targets compute code 255 (section 10.1), so the clusters fall to the safe
+code, the compute rail rises to its highest code and a start-up in progress
+completes there. A commit made while disabled is not tested, because the next
+enable tests it.
 
 5.4 Shadowed registers
 ----------------------
@@ -740,6 +762,10 @@ W1C of a status bit in the cycle a unit sets it       The bit stays set.
 FAULT_CLEAR in the cycle a fault is raised            The new fault stays.
 Table write after the CTRL write that sets EN         ``pslverr`` unless the check has refused
                                                       the enable (section 5.3).
+Commit in the cycle of the CTRL write that sets EN    The enable check tests the new
+                                                      LL_GUARD_C.
+Commit in the check cycle of an enable that passes    The commit is tested as one made while
+                                                      enabled (section 5.3).
 APB read of a counter in the cycle it increments      The value before the increment.
 IRQ_ENABLE written in the cycle a status bit is set   ``irq`` follows both one cycle later.
 ====================================================  ========================================
@@ -989,8 +1015,10 @@ of max(g, held code, wanted code) over the clusters, where g is the grant after
 the safe-point override, and the held and wanted codes are the sequencer's
 (section 10.3). If no
 entry qualifies, the highest usable entry is taken. If no entry is usable at
-all, every grant is SAFE.FCODE and the compute target is 255. While the safe point is active the compute target is the larger of
-SAFE.VCODE_C and that value. The uncore target is
+all, every grant is SAFE.FCODE and the compute target is 255. The enable
+check refuses such a guard, so this case arises only from a commit while
+enabled (section 5.3). While the safe point is active the compute target is
+the larger of SAFE.VCODE_C and that value. The uncore target is
 ``min(255, vcode(UNCORE_SEL) + LL_GUARD_U)`` of the uncore table, or
 SAFE.VCODE_U while the safe point is active.
 
@@ -1032,12 +1060,20 @@ requests the safe point. If the abandoned command was first issued at start-up
 or while the safe point was active, the rail instead takes a final fault: it
 issues nothing more, STATUS.REG_FAULT is set and IRQ_STATUS.REG_FAULT is set.
 
-The drain timer is loaded with ``16 × DRAIN`` cycles at every issue, every
-acknowledge and every abandonment of the rail and counts down every cycle. When it reaches 0 with no
+The drain timer is loaded with ``16 × DRAIN`` cycles at every issue and every
+acknowledge of the rail. It counts down while no command is in flight and
+holds while one is, so after an abandonment the rail waits a full drain time
+for late answers and for the safe target. When the timer reaches 0 with no
 command in flight, n is cleared. A new code is therefore sent only when every
-issue has been answered or DRAIN has passed since the rail's last issue or
-acknowledge. DRAIN must exceed the latest acknowledge the regulator can give,
-so that a late answer to a retried command is never taken for the next one.
+issue has been answered or ``16 × DRAIN`` cycles have passed since the rail's
+last issue or acknowledge, with the DRAIN loaded there. DRAIN must exceed the
+latest acknowledge the regulator can give, so that a late answer to a retried
+command is never taken for the next one.
+
+A commit of DRAIN takes effect at the rail's next issue or acknowledge. A
+drain time already loaded keeps its value, also through a later
+abandonment, so a commit while a command is unanswered never shortens the
+wait for the answers to that command.
 
 10.3 Clock channels
 -------------------
@@ -1061,10 +1097,11 @@ The effective code of a request for q is:
 After the acknowledge of a relock, V becomes q and known. After any
 acknowledge of a request with q ≥ 128, V becomes q and known.
 
-The goal T of a channel is its grant G, or G − 1 when G is not 0 and the
-effective code of G is above the ``fcode`` of the highest usable compute entry
-(the table top with an unknown VCO code, for example). Every channel forms its
-wanted code, faulted and busy ones included. The table-top lookup follows an
+The table top is the ``fcode`` of the highest usable compute entry, or of
+compute entry 0 when no entry is usable (section 5.3). The goal T of a channel
+is its grant G, or G − 1 when G is not 0 and the effective code of G is above
+the table top (at the table top with an unknown VCO code, for example). Every
+channel forms its wanted code, faulted and busy ones included. The table-top lookup follows an
 LL_GUARD_C commit two cycles later. A channel with no fault and an idle
 handshake compares T with F:
 
@@ -1143,8 +1180,8 @@ state. The safe point counts as held in the cycle that follows 8 consecutive
 cycles in which it was reached and no table write completed. The 8 cycles
 cover the arbiter latency. In that cycle the start-up enters the running
 state, and RUNNING reads set from the next cycle. Every enable sets both rails
-to code 0. Clusters without a clock fault are set to the top compute ``fcode`` (of the
-highest entry whose guarded code is at most 255) with an unknown VCO code.
+to code 0. Clusters without a clock fault are set to the table top (section
+10.3) with an unknown VCO code.
 
 Writing CTRL.EN = 0 enters the safe point and clears STATUS.RUNNING. In the
 cycle in which the safe point counts as held, and from then on, the sequencer
@@ -1184,7 +1221,7 @@ Raise target at the sequencer                         ``reg_cmd_valid``, 1
 Relock timeout                                        16 × RELOCK_TMO + 2 to + 17
 Hop timeout                                           HOP_TMO + 1
 Regulator timeout after an issue                      16 × N + 2 to 16 × N + 18
-Drain after the last issue or acknowledge             16 × DRAIN + 2 to + 17
+Drain after the last acknowledge or abandonment       16 × DRAIN + 2 to + 17
 Quiet period                                          16 × QUIET + 1 to + 16
 ====================================================  ==========================
 
