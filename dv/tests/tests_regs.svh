@@ -861,6 +861,7 @@ typedef enum int {
   FAULT_SAFE_FCODE_HIGH,
   FAULT_SAFE_VCODE_C,
   FAULT_SAFE_VCODE_U,
+  FAULT_NO_USABLE,
   FAULT_ALL,
   FAULT_NONE
 } table_fault_e;
@@ -871,8 +872,11 @@ task automatic test_enable_refused();
   fcode_t    safe_fcode;
   vcode_t    safe_vcode_compute;
   vcode_t    safe_vcode_uncore;
+  vcode_t    guard;
+  vcode_t    guard_active;
 
   regs_quiet_reset();
+  guard_active = '0;
 
   for (int fault = FAULT_COMPUTE_VCODE; fault <= FAULT_NONE; fault++) begin
     compute            = default_vf_table();
@@ -894,6 +898,17 @@ task automatic test_enable_refused();
     if (fault == FAULT_SAFE_VCODE_C || fault == FAULT_ALL)
       safe_vcode_compute = compute[0].vcode - 1;
     if (fault == FAULT_SAFE_VCODE_U || fault == FAULT_ALL) safe_vcode_uncore = uncore[0].vcode - 1;
+
+    // A compute guard that takes entry 0 one code past 255
+    guard = '0;
+    if (fault == FAULT_NO_USABLE || fault == FAULT_ALL) guard = VCODE_W'(256 - int'(compute[0].vcode));
+    if (guard != guard_active) begin
+      check_write(ADDR_RAIL_CFG, 32'(guard));
+      check_write(ADDR_COMMIT, 32'h1);
+      model_wait_commit(2 * DEFAULT_EPOCH_US * DEFAULT_CYCLES_PER_US);
+      check_read(active_of(ADDR_RAIL_CFG));
+      guard_active = guard;
+    end
 
     model_program_tables(compute, uncore, safe_fcode, safe_vcode_compute, safe_vcode_uncore);
     check_write(ADDR_IRQ_STATUS, 32'hFFFF);
