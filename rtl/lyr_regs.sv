@@ -345,8 +345,8 @@ module lyr_regs
       .log_cfg   (cfg.log_cfg)
   );
 
-  logic [TERR_W-1:0] table_fail;
-  vcode_t            guard_next;
+  logic   [TERR_W-1:0] table_fail;
+  vcode_t              guard_next;
 
   // The enable check is registered at the CTRL write and the commit test in
   // the commit cycle. Both take the guard of the cycle after, which is the

@@ -25,8 +25,8 @@ module lyr_regs_tables
     output act_weight_t                 act_weight,
     output zone_map_t                   zone_map,
 
-    input  vcode_t            guard_c,
-    output logic [TERR_W-1:0] check_fail
+    input  vcode_t              guard_c,
+    output logic   [TERR_W-1:0] check_fail
 );
 
   // --------------------------------------------------------------------------
