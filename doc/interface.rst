@@ -3107,7 +3107,10 @@ Condition                                                 Response
 ========================================================  ==================================================
 Unmapped address, write to read-only, table write         ``pslverr``, no state change
 while enabled
-Enable with an illegal table or safe point                Enable refused, TABLE_ERR_INFO, interrupt
+Enable with an illegal table or safe point, or with no    Enable refused, TABLE_ERR_INFO, interrupt
+usable compute entry
+Commit while enabled that leaves no usable compute entry  TABLE_ERR_INFO bit 5, interrupt, safe grants and
+                                                          compute code 255 until a commit restores one
 Rail telemetry stale                                      Status, interrupt, event; compute falls back to the
                                                           proxy, uncore holds its last value
 Regulator acknowledge timeout                             Retry; after the last retry, safe point; a timeout
