@@ -1309,7 +1309,9 @@ localparam int SEQ_COMMIT_LEAD  = 2000;
 task automatic seq_expect_table_err(input string where, input logic [31:0] info);
   logic [31:0] value;
   apb_read_ok(ADDR_TABLE_ERR_INFO, value);
-  if (value != info) error($sformatf("%s: TABLE_ERR_INFO 0x%02h, expected 0x%02h", where, value, info));
+  if (value != info) begin
+    error($sformatf("%s: TABLE_ERR_INFO 0x%02h, expected 0x%02h", where, value, info));
+  end
 endtask
 
 task automatic seq_expect_no_table_irq(input string where);
@@ -1334,8 +1336,8 @@ endtask
 task automatic test_enable_no_usable_entry();
   logic [31:0] value;
   logic [31:0] status;
-  int          issues;
-  int          requests;
+  int          seen_before;
+  int          moves;
 
   set_max_cycles(2_000_000);
   seq_prepare(SEQ_GUARD_NONE);
@@ -1350,7 +1352,7 @@ task automatic test_enable_no_usable_entry();
   if (value[23:16] != 8'hFF) error($sformatf("compute target %0d, expected 255", value[23:16]));
 
   seq_monitor_on = 1'b1;
-  issues         = seq_ref.history.size();
+  seen_before    = seq_ref.history.size();
   apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_TABLE_ERR);
   seq_ctrl(1'b1, 1'b0);
   apb_read_ok(ADDR_STATUS, status);
@@ -1361,8 +1363,8 @@ task automatic test_enable_no_usable_entry();
   seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
 
   wait_cycles(3 * seq_cfg.quiet_cycles());
-  requests = seq_ref.history.size() - issues;
-  if (requests != 0) error($sformatf("%0d commands or requests after a refused enable", requests));
+  moves = seq_ref.history.size() - seen_before;
+  if (moves != 0) error($sformatf("%0d commands or requests after a refused enable", moves));
   seq_expect_state("after the refused enable", 1'b0, 1'b0, 1'b0, 1'b1);
 endtask
 
