@@ -42,6 +42,22 @@ localparam int unsigned CLB_PAIRS_ENTRY_LSB    = 24;
 localparam int unsigned CLB_STATUS_PARKED_LSB  = 24;
 localparam int          CLB_FAULTED_CLUSTER    = 3;
 
+// LFSR seeds of the seed rows: the shipped reset value and two others. A row
+// named <test>_seed2 or <test>_seed3 runs with the second or third, and
+// +CLB_SEED=<hex> sets any other for a run by hand.
+localparam int unsigned CLB_SEEDS [3]          = '{'hACE1, 'h5A3C, 'h1D87};
+
+int    clb_seed;
+string clb_seed_tag;
+
+initial begin
+  clb_seed     = CLB_SEEDS[0];
+  clb_seed_tag = "";
+  if ($value$plusargs("CLB_SEED=%h", clb_seed)) begin
+    clb_seed_tag = $sformatf("_seed%04h", clb_seed);
+  end
+end
+
 // ============================================================================
 // Reference model and monitor
 // ============================================================================
@@ -403,6 +419,7 @@ function automatic climb_config clb_default_config();
   cfg.lambda_shift = CLB_LAMBDA_POINT;
   cfg.dead_band    = CLB_DEAD_BAND;
   cfg.kappa        = CLB_KAPPA;
+  cfg.seed         = clb_seed;
   return cfg;
 endfunction
 
@@ -736,9 +753,10 @@ task automatic test_climb_optimum(input string suffix, input bit enables = 1'b0)
   end
   pct = 100.0 * tput / optimum.tput;
   if (worst_pct < 0.0) worst_pct = 0.0;
-  $display("METRIC climb_opt_pct_%s %0.2f %% target %0.0f", suffix, pct, CLB_OPT_TARGET);
-  $display("METRIC climb_cap_excess_pct_%s %0.2f %% target %0.0f", suffix, worst_pct,
-           CLB_CAP_LIMIT);
+  $display("METRIC climb_opt_pct_%s%s %0.2f %% target %0.0f", suffix, clb_seed_tag, pct,
+           CLB_OPT_TARGET);
+  $display("METRIC climb_cap_excess_pct_%s%s %0.2f %% target %0.0f", suffix, clb_seed_tag,
+           worst_pct, CLB_CAP_LIMIT);
   note($sformatf("optimum %0.1f ops/ns at %0.1f W", optimum.tput, optimum.power_w));
   if (pct < CLB_OPT_TARGET) begin
     error($sformatf("%s: %0.2f%% of the optimum by epoch %0d", suffix, pct, CLB_OPT_EPOCHS));
@@ -830,6 +848,7 @@ task automatic test_climb_effic_target(input bit low_start = 1'b0);
   tag = low_start ? "_low" : "";
   clb_effic_run("dv/tests/cases/climb_effic.scn", low_start ? PWR_SAFE_FCODE + 16 : clb_table_top(),
                 saving_pct, loss_pct);
+  tag = {tag, clb_seed_tag};
   $display("METRIC climb_effic_energy_saving_pct%s %0.2f %% target %0.0f", tag, saving_pct,
            CLB_SAVING_TARGET);
   $display("METRIC climb_effic_tput_loss_pct%s %0.2f %% target %0.0f", tag, loss_pct,
@@ -867,7 +886,8 @@ task automatic test_climb_r6_effic_knee();
                       clb_base[c], down, knee));
     end
   end
-  $display("METRIC climb_r6_parked_clusters %0d clusters target %0d", parked, NUM_CLUSTERS);
+  $display("METRIC climb_r6_parked_clusters%s %0d clusters target %0d", clb_seed_tag, parked,
+           NUM_CLUSTERS);
   if (loss_pct > CLB_LOSS_LIMIT) begin
     error($sformatf("throughput %0.2f%% below the fixed top point", loss_pct));
   end
@@ -977,7 +997,7 @@ task automatic test_climb_r7_range();
     // The first pair end after the start only pulls down
     if (all_top) pairs_needed = clb_model.pairs;
   end
-  $display("METRIC climb_r7_range_pairs %0d pairs target %0d",
+  $display("METRIC climb_r7_range_pairs%s %0d pairs target %0d", clb_seed_tag,
            pairs_needed < 0 ? 99 : pairs_needed, CLB_RANGE_PAIRS);
   if (pairs_needed < 0 || pairs_needed > CLB_RANGE_PAIRS) begin
     error($sformatf("climb across the range took %0d pairs", pairs_needed));
@@ -1231,17 +1251,20 @@ endtask
 // an entry while one cluster's clock never acknowledges, so the sequencer
 // holds that cluster at its higher code. The pair entry then follows the held
 // code, and once the limiter ceiling has let go the other seven clusters must
-// keep being measured and stepping.
+// keep being measured and stepping as the step rule directs. A cluster that
+// sits in the dead band takes no step, so the steps are judged pair by pair
+// against the model, not by a fixed count.
 task automatic test_climb_r16_fault_down();
   logic [31:0] irq_status;
   int          entry;
   int          measured_pairs;
-  int          moved;
   int          first;
   int          others_before [NUM_CLUSTERS];
   bit          budget_cut;
   bit [7:0]    parked;
   bit [7:0]    others;
+  bit [7:0]    stepped;
+  bit [7:0]    model_stepped;
 
   clb_setup("dv/tests/cases/climb_compute_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_run_pairs(CLB_OPT_EPOCHS / 2 - 10);
@@ -1257,27 +1280,42 @@ task automatic test_climb_r16_fault_down();
   note($sformatf("pair entry %0d, highest base %0d, faulted cluster's base %0d", entry,
                  clb_highest_base(), clb_base[CLB_FAULTED_CLUSTER]));
 
-  others = ~(8'h1 << CLB_FAULTED_CLUSTER);
-  for (int c = 0; c < NUM_CLUSTERS; c++) others_before[c] = clb_base[c];
-  first = clb_model.records.size();
-  clb_run_pairs(8);
+  others  = ~(8'h1 << CLB_FAULTED_CLUSTER);
+  stepped = '0;
+  first   = clb_model.records.size();
+  repeat (8) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) others_before[c] = clb_base[c];
+    clb_run_pairs(1);
+    clb_read_bases();
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clb_base[c] != others_before[c]) stepped[c] = 1'b1;
+    end
+  end
+
+  // Steps the model predicts for the same pairs
   measured_pairs = 0;
+  model_stepped  = '0;
   for (int n = first; n < clb_model.records.size(); n++) begin
     if ((clb_model.records[n].measured & others) == others) measured_pairs++;
-  end
-  clb_read_bases();
-  moved = 0;
-  for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (others[c] && clb_base[c] != others_before[c]) moved++;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clb_model.records[n].base_after[c] != clb_model.records[n].base_before[c]) begin
+        model_stepped[c] = 1'b1;
+      end
+    end
   end
   $display("METRIC climb_r16_measured_pairs %0d pairs target 6", measured_pairs);
-  $display("METRIC climb_r16_moved_clusters %0d clusters target 7", moved);
+  $display("METRIC climb_r16_stepped_clusters %0d clusters target %0d",
+           $countones(stepped & others), $countones(model_stepped & others));
   if (measured_pairs < 6) begin
     error($sformatf("the other seven clusters were all measured in only %0d of 8 pairs",
                     measured_pairs));
   end
-  if (moved < 7) begin
-    error($sformatf("only %0d of the other seven clusters stepped in 8 pairs", moved));
+  if ((stepped & others) != (model_stepped & others)) begin
+    error($sformatf("clusters %02h of the other seven stepped in 8 pairs, model %02h",
+                    stepped & others, model_stepped & others));
+  end
+  if ((model_stepped & others) == 0) begin
+    error("none of the other seven clusters stepped in 8 pairs");
   end
 
   clb_release_ack(CLB_FAULTED_CLUSTER);
@@ -1600,7 +1638,25 @@ endtask
 // ============================================================================
 // Dispatch
 // ============================================================================
-task automatic run_climb_test(input string name, output bit found);
+// A trailing _seed2 or _seed3 picks the LFSR seed and is then dropped
+function automatic string clb_take_seed(input string name);
+  int length;
+  int index;
+  length = name.len();
+  if (length > 6 && name.substr(length - 6, length - 2) == "_seed") begin
+    index = name.getc(length - 1) - "1";
+    if (index >= 1 && index < 3) begin
+      clb_seed     = CLB_SEEDS[index];
+      clb_seed_tag = name.substr(length - 6, length - 1);
+      return name.substr(0, length - 7);
+    end
+  end
+  return name;
+endfunction
+
+task automatic run_climb_test(input string full_name, output bit found);
+  string name;
+  name  = clb_take_seed(full_name);
   found = 1'b1;
   if (name.len() > 10 && name.substr(0, 9) == "climb_opt_") begin
     test_climb_optimum(name.substr(10, name.len() - 1));
