@@ -553,6 +553,11 @@ function automatic bit clb_table_value(input string column, output real value);
   c   = column.getc(column.len() - 1) - "0";
   case (column)
     "cap_w":          value = u_plant.scenario_real("cap_w", -1.0);
+    "mid_w":          value = u_plant.scenario_real("mid_w", 5000.0);
+    "slow_w":         value = u_plant.scenario_real("slow_w", 5000.0);
+    "ilimit_a":       value = u_plant.scenario_real("ilimit_a", 409.5);
+    "ceiling_cluster": value = u_plant.scenario_real("ceiling_cluster", -1.0);
+    "ceiling_fcode":  value = u_plant.scenario_real("ceiling_fcode", 255.0);
     "uncore_w":       value = u_plant.uncore_power_w;
     "compute_base_w": value = u_plant.compute_base_w;
     "ambient_c":      value = u_plant.u_thermal.ambient_c;

@@ -10,6 +10,11 @@ then finds the cluster frequencies below that entry's fcode that maximize
 summed throughput at or under the cap. The best entry wins. The Lagrange
 multiplier of the cap, in ops/ns per W, is the marginal throughput per watt of
 the clusters that sit between their bounds at the optimum.
+
+The cap is the lowest of the window limits a scenario sets (cap_w, mid_w,
+slow_w). A scenario may also set a compute current limit (ilimit_a), met by
+the rail current under load, and a fixed ceiling on one cluster
+(ceiling_cluster, ceiling_fcode).
 """
 
 import argparse
@@ -42,6 +47,12 @@ SAFE_FCODE = 64
 CLUSTER_DEFAULT = {"ceff": 10.0, "opc": 1024.0, "mem": 1.0e6, "leak": 1.0, "kv": 3.0,
                    "kt": 0.02}
 GLOBAL_DEFAULT = {"uncore_w": 5.0, "compute_base_w": 0.0, "ambient_c": 45.0}
+
+# Limits a scenario may leave out, with the testbench's values for none
+NO_WINDOW_LIMIT_W = 5000.0
+NO_CURRENT_LIMIT_A = 409.5
+NO_CEILING_CLUSTER = -1
+NO_CEILING_FCODE = 255
 FIELDS = ("ceff", "opc", "mem", "leak", "kv", "kt")
 
 
@@ -133,6 +144,10 @@ class Plant:
     def total_power(self, ghz, v_set):
         return self.operating_point(ghz, v_set)[2] + self.values["uncore_w"]
 
+    def rail_current(self, ghz, v_set):
+        volts, _, rail = self.operating_point(ghz, v_set)
+        return rail / max(volts, V_FLOOR)
+
     def throughput(self, ghz):
         return float(np.minimum(np.asarray(ghz) * self.opc, self.mem).sum())
 
@@ -142,33 +157,41 @@ class Plant:
 # ----------------------------------------------------------------------------
 # A cluster gains nothing above its memory knee, so its frequency is bounded
 # there and the objective becomes linear in the frequencies
-def optimize_entry(plant, cap_w, entry):
+def optimize_entry(plant, limits, entry):
+    cap_w, current_a, ceiling_ghz = limits
     vcode, fcode = vf_entry(entry)
     v_set = vcode_volts(vcode + LL_GUARD_C)
     low = SAFE_FCODE * FCODE_STEP_GHZ
     high = fcode * FCODE_STEP_GHZ
-    if high < low or plant.total_power(np.full(NUM_CLUSTERS, low), v_set) > cap_w:
+
+    def fits(x):
+        return (plant.total_power(x, v_set) <= cap_w
+                and plant.rail_current(x, v_set) <= current_a)
+
+    if high < low or not fits(np.full(NUM_CLUSTERS, low)):
         return None
-    upper = np.clip(plant.mem / plant.opc, low, high)
+    upper = np.clip(np.minimum(plant.mem / plant.opc, ceiling_ghz), low, high)
     bounds = list(zip([low] * NUM_CLUSTERS, upper))
 
+    constraints = [{"type": "ineq", "fun": lambda x: cap_w - plant.total_power(x, v_set)}]
+    if current_a < NO_CURRENT_LIMIT_A:
+        constraints.append({"type": "ineq",
+                            "fun": lambda x: current_a - plant.rail_current(x, v_set)})
     result = minimize(lambda x: -float(x @ plant.opc) / 1000.0, 0.5 * (low + upper),
-                      method="SLSQP", bounds=bounds,
-                      constraints=[{"type": "ineq",
-                                    "fun": lambda x: cap_w - plant.total_power(x, v_set)}],
+                      method="SLSQP", bounds=bounds, constraints=constraints,
                       options={"maxiter": 300, "ftol": 1e-12})
     ghz = np.clip(result.x, low, upper)
-    # Step back until the cap holds, so that a slightly infeasible end point
-    # never counts
+    # Step back until every limit holds, so that a slightly infeasible end
+    # point never counts
     for _ in range(400):
-        if plant.total_power(ghz, v_set) <= cap_w:
+        if fits(ghz):
             break
         ghz = np.maximum(low, ghz - 0.0001)
-    if plant.total_power(ghz, v_set) > cap_w:
+    if not fits(ghz):
         return None
     volts, _, rail = plant.operating_point(ghz, v_set)
     return (plant.throughput(ghz), list(ghz), rail + plant.values["uncore_w"], volts,
-            multiplier(plant, ghz, v_set, low, upper))
+            multiplier(plant, ghz, v_set, low, upper), rail / max(volts, V_FLOOR))
 
 
 # Marginal throughput per watt of the free clusters. When every cluster sits
@@ -187,15 +210,23 @@ def multiplier(plant, ghz, v_set, low, upper, step=0.001):
     return float(np.median(ratios)) if ratios else 0.0
 
 
+def scenario_limits(values):
+    cap_w = min(values["cap_w"], values["mid_w"], values["slow_w"])
+    ceiling = np.full(NUM_CLUSTERS, np.inf)
+    if values["ceiling_cluster"] >= 0:
+        ceiling[int(values["ceiling_cluster"])] = values["ceiling_fcode"] * FCODE_STEP_GHZ
+    return cap_w, values["ilimit_a"], ceiling
+
+
 def optimum(clusters, values):
     plant = Plant(clusters, values)
-    cap_w = values["cap_w"]
+    limits = scenario_limits(values)
     best = None
     for entry in range(VF_ENTRIES):
         vcode, fcode = vf_entry(entry)
         if vcode + LL_GUARD_C > 255 or fcode < SAFE_FCODE:
             continue
-        found = optimize_entry(plant, cap_w, entry)
+        found = optimize_entry(plant, limits, entry)
         if found and (best is None or found[0] > best[0]):
             best = found
     return best
@@ -205,24 +236,27 @@ def optimum(clusters, values):
 # Table
 # ----------------------------------------------------------------------------
 def table_columns():
-    columns = ["scenario", "cap_w", "uncore_w", "compute_base_w", "ambient_c", "rth_c_per_w",
+    columns = ["scenario", "cap_w", "mid_w", "slow_w", "ilimit_a", "ceiling_cluster",
+               "ceiling_fcode", "uncore_w", "compute_base_w", "ambient_c", "rth_c_per_w",
                "load_line_ohm", "vf_vcode_base", "vf_vcode_step", "vf_fcode_base",
                "vf_fcode_step", "ll_guard_c", "safe_fcode"]
     for key in FIELDS:
         columns += [f"{key}{c}" for c in range(NUM_CLUSTERS)]
-    columns += ["opt_tput", "opt_power_w", "opt_volts", "opt_lambda"]
+    columns += ["opt_tput", "opt_power_w", "opt_volts", "opt_lambda", "opt_current_a"]
     columns += [f"opt_fcode{c}" for c in range(NUM_CLUSTERS)]
     return columns
 
 
 def table_row(name, clusters, values, best):
-    value, ghz, power, volts, lagrange = best
-    row = [name, values["cap_w"], values["uncore_w"], values["compute_base_w"],
-           values["ambient_c"], RTH_C_PER_W, LOAD_LINE_OHM, VF_VCODE_BASE, VF_VCODE_STEP,
-           VF_FCODE_BASE, VF_FCODE_STEP, LL_GUARD_C, SAFE_FCODE]
+    value, ghz, power, volts, lagrange, current = best
+    row = [name, values["cap_w"], values["mid_w"], values["slow_w"], values["ilimit_a"],
+           int(values["ceiling_cluster"]), values["ceiling_fcode"], values["uncore_w"],
+           values["compute_base_w"], values["ambient_c"], RTH_C_PER_W, LOAD_LINE_OHM,
+           VF_VCODE_BASE, VF_VCODE_STEP, VF_FCODE_BASE, VF_FCODE_STEP, LL_GUARD_C, SAFE_FCODE]
     for key in FIELDS:
         row += [cl[key] for cl in clusters]
-    row += [round(value, 3), round(power, 3), round(volts, 5), round(lagrange, 3)]
+    row += [round(value, 3), round(power, 3), round(volts, 5), round(lagrange, 3),
+            round(current, 2)]
     row += [round(f / FCODE_STEP_GHZ, 2) for f in ghz]
     return [f"{v:g}" if isinstance(v, float) else str(v) for v in row]
 
@@ -241,12 +275,17 @@ def main():
         name, clusters, values, phases = read_scenario(path)
         if phases or "cap_w" not in values or values.get("optimum", 1.0) == 0.0:
             continue
+        values.setdefault("mid_w", NO_WINDOW_LIMIT_W)
+        values.setdefault("slow_w", NO_WINDOW_LIMIT_W)
+        values.setdefault("ilimit_a", NO_CURRENT_LIMIT_A)
+        values.setdefault("ceiling_cluster", NO_CEILING_CLUSTER)
+        values.setdefault("ceiling_fcode", NO_CEILING_FCODE)
         best = optimum(clusters, values)
         if best is None:
             sys.exit(f"{path}: no operating point meets cap_w = {values['cap_w']}")
         lines.append("\t".join(table_row(name, clusters, values, best)))
-        print(f"{name}: {best[0]:.1f} ops/ns at {best[2]:.1f} W, multiplier {best[4]:.2f}, "
-              f"{best[3]:.4f} V, codes {' '.join(f'{f / FCODE_STEP_GHZ:.1f}' for f in best[1])}")
+        print(f"{name}: {best[0]:.1f} ops/ns at {best[2]:.1f} W, {best[5]:.1f} A, "
+              f"multiplier {best[4]:.2f}, {best[3]:.4f} V, codes {' '.join(f'{f / FCODE_STEP_GHZ:.1f}' for f in best[1])}")
     out.write_text("\n".join(lines) + "\n")
     return 0
 
