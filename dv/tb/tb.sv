@@ -511,6 +511,7 @@ module tb;
   `include "tests_therm.svh"
   `include "tests_proxy.svh"
   `include "tests_climb.svh"
+  `include "tests_climb_price.svh"
   `include "tests_log.svh"
 
   initial begin
@@ -540,6 +541,9 @@ module tb;
     end
     if (!found) begin
       run_climb_test(test_name, found);
+    end
+    if (!found) begin
+      run_price_test(test_name, found);
     end
     if (!found) begin
       run_log_test(test_name, found);
