@@ -1131,17 +1131,25 @@ task automatic test_climb_tied_top();
 endtask
 
 // A crossing refused for the budget: in the high heterogeneous scenario the
-// compute-bound clusters sit at the top of the optimum's entry, and every step
-// into the next entry costs more than the headroom
+// compute-bound clusters reach the top of an entry, and every step into the
+// next entry costs more than the headroom. The first climb may cross into
+// entry 24 above the optimum's entry 23 while the budget still fits, and
+// nothing in the rules takes the rail back down while the top clusters ask
+// up, so the entry is not held to the optimum's. Entry 24 holds up to 98.4 %
+// of the optimum and every entry above it less, so once refused, the crossing
+// must stay refused, and the last pair must still reach 97 %.
 task automatic test_climb_crossing_refused();
   clb_optimum_t optimum;
-  int           expected_entry;
+  int           optimum_entry;
+  int           refused_entry;
   int           entry;
   int           refusals;
+  int           risen;
   int           highest;
   bit           budget_cut;
   bit [7:0]     parked;
   real          worst_pct;
+  real          pct;
 
   load_scenario("dv/tests/cases/climb_hetero_hi.scn");
   clb_read_optimum(optimum);
@@ -1150,23 +1158,38 @@ task automatic test_climb_crossing_refused();
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (int'(optimum.fcode[c]) > highest) highest = int'(optimum.fcode[c]);
   end
-  expected_entry = clb_entry_of(highest);
+  optimum_entry = clb_entry_of(highest);
   clb_setup("dv/tests/cases/climb_hetero_hi.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_worst_pct = -100.0;
   clb_watch_pairs(CLB_OPT_EPOCHS / 2 - 8);
-  refusals = 0;
+  refusals      = 0;
+  risen         = 0;
+  refused_entry = -1;
   repeat (8) begin
     clb_watch_pairs(1);
     clb_read_pair_state(entry, budget_cut, parked);
-    if (clb_highest_base() == clb_entry_top(entry) && (budget_cut || parked != 0)) refusals++;
-    if (entry > expected_entry) begin
-      error($sformatf("pair entry %0d above the optimum's entry %0d", entry, expected_entry));
+    if (refused_entry >= 0 && entry > refused_entry) begin
+      risen++;
+      error($sformatf("pair entry %0d after the crossing out of entry %0d was refused", entry,
+                      refused_entry));
+    end
+    if (clb_highest_base() == clb_entry_top(entry) && (budget_cut || parked != 0)) begin
+      refusals++;
+      if (refused_entry < 0) refused_entry = entry;
     end
   end
   worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  pct       = 100.0 * clb_last_pair_tput / optimum.tput;
   $display("METRIC climb_crossing_refusals %0d pairs target 1", refusals);
+  $display("METRIC climb_crossing_refused_entry %0d entry target %0d", refused_entry,
+           optimum_entry);
+  $display("METRIC climb_crossing_refused_pct %0.2f %% target %0.0f", pct, CLB_OPT_TARGET);
   if (refusals == 0) begin
     error("no step across the entry top was refused in 8 pairs at the top of the entry");
+  end
+  if (pct < CLB_OPT_TARGET) begin
+    error($sformatf("%0.2f%% of the optimum in the pair ending at epoch %0d", pct,
+                    clb_last_pair_epoch));
   end
   if (worst_pct > CLB_CAP_LIMIT) begin
     error($sformatf("fast window %0.2f%% over the cap", worst_pct));
