@@ -459,24 +459,78 @@ task automatic test_climb_r18_current_limit();
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
 
+// Pair ends from first on in which a base lies more than one step (δ) below
+// the optimum. A base that the limiter ceiling has already pulled lower is
+// judged from where the first pair end with the ceiling released left it, so
+// only the climber's own steps count.
+function automatic int price_bases_below(input int first, input clb_optimum_t optimum,
+                                         input bit [7:0] clusters);
+  int bound [NUM_CLUSTERS];
+  bit released;
+  int below;
+  released = 1'b0;
+  below    = 0;
+  for (int n = first; n < price_log.size(); n++) begin
+    if (!released && !price_log[n].ceiling_active) begin
+      released = 1'b1;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        bound[c] = $rtoi(optimum.fcode[c]) - CLB_DELTA;
+        if (price_log[n].base[c] < bound[c]) bound[c] = price_log[n].base[c];
+      end
+    end
+    if (!released) continue;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clusters[c] && price_log[n].base[c] < bound[c]) begin
+        below++;
+        if (below <= 4) begin
+          $display("ERROR: %0t pair %0d: cluster %0d base %0d, optimum %0.1f", $time,
+                   n - first, c, price_log[n].base[c], optimum.fcode[c]);
+        end
+      end
+    end
+  end
+  if (!released) begin
+    $display("ERROR: %0t the limiter ceiling never released", $time);
+    below++;
+  end
+  return below;
+endfunction
+
+// Pairs from first on with λ outside the band of its settled value, the
+// middle of its range over the last six pairs
+function automatic int price_lambda_late(input int first, output int settled, output real band);
+  int low;
+  int high;
+  int late;
+  low  = 'hFFFF;
+  high = 0;
+  for (int n = price_log.size() - 6; n < price_log.size(); n++) begin
+    if (price_log[n].lambda < low) low = price_log[n].lambda;
+    if (price_log[n].lambda > high) high = price_log[n].lambda;
+  end
+  settled = (low + high) / 2;
+  band    = price_band(price_log[$]);
+  late    = 0;
+  for (int n = first; n < price_log.size(); n++) begin
+    if (real'(price_log[n].lambda - settled) > band ||
+        real'(settled - price_log[n].lambda) > band) begin
+      late++;
+    end
+  end
+  return late;
+endfunction
+
 // ============================================================================
 // R19: cap cut by 20 % in mid-climb
 // ============================================================================
-// A base pulled below the new optimum by the limiter ceiling is judged from
-// where the ceiling left it. From the first pair end with the ceiling
-// released, the climber's own steps must never take a base more than one
-// step (δ) below the new optimum.
 task automatic test_climb_r19_cap_cut();
   clb_optimum_t optimum;
   real          lambda;
   real          current_a;
   int           cut_pair;
-  int           bound [NUM_CLUSTERS];
-  bit           released;
   int           below;
   int           late;
   int           settled;
-  int           values [$];
   real          band;
 
   load_scenario("dv/tests/cases/climb_r19.scn");
@@ -488,41 +542,9 @@ task automatic test_climb_r19_cap_cut();
   cut_pair = price_log.size();
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
 
-  // Bases against the new optimum
-  released = 1'b0;
-  below    = 0;
-  for (int n = cut_pair; n < price_log.size(); n++) begin
-    if (!released && !price_log[n].ceiling_active) begin
-      released = 1'b1;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        bound[c] = $rtoi(optimum.fcode[c]) - CLB_DELTA;
-        if (price_log[n].base[c] < bound[c]) bound[c] = price_log[n].base[c];
-      end
-    end
-    if (!released) continue;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (price_log[n].base[c] < bound[c]) begin
-        below++;
-        if (below <= 4) begin
-          error($sformatf("pair %0d after the cut: cluster %0d base %0d, new optimum %0.1f",
-                          n - cut_pair, c, price_log[n].base[c], optimum.fcode[c]));
-        end
-      end
-    end
-  end
-  if (!released) error("the limiter ceiling never released after the cut");
-
-  // λ settles at the median of the last six pairs
-  for (int n = price_log.size() - 6; n < price_log.size(); n++) values.push_back(price_log[n].lambda);
-  values.sort();
-  settled = values[3];
-  band    = price_band(price_log[$]);
-  late    = 0;
-  for (int n = cut_pair + PRICE_LAMBDA_PAIRS; n < price_log.size(); n++) begin
-    if (real'(price_log[n].lambda - settled) > band || real'(settled - price_log[n].lambda) > band) begin
-      late++;
-    end
-  end
+  below = price_bases_below(cut_pair, optimum, 8'hFF);
+  error_count += below;
+  late = price_lambda_late(cut_pair + PRICE_LAMBDA_PAIRS, settled, band);
   $display("METRIC climb_r19_bases_below %0d pair-clusters target 0", below);
   $display("METRIC climb_r19_lambda_late_pairs %0d pairs target 0", late);
   note($sformatf("lambda settles at %0d, band %0.1f, optimum multiplier %0.2f", settled, band,
@@ -538,7 +560,10 @@ endtask
 
 // The slow window holds the climber and has converged when the thermal
 // ceiling comes down on cluster 0. Its sensors are forced hot, and the zone's
-// ceiling falls to THERM_FLOOR.
+// ceiling falls to THERM_FLOOR. The other clusters must take the freed power
+// by their own steps and never be sent more than one step below their new
+// optimum. λ is not held to a settled value here, because the new optimum
+// leaves every cluster at a bound and λ then drifts with the unused headroom.
 task automatic test_climb_r19_thermal();
   clb_optimum_t optimum;
   therm_config  thermal;
@@ -547,10 +572,7 @@ task automatic test_climb_r19_thermal();
   real          current_a;
   int           ceiling;
   int           ceiling_pair;
-  int           late;
-  int           settled;
-  int           values [$];
-  real          band;
+  int           below;
 
   load_scenario("dv/tests/cases/climb_r19_slow.scn");
   price_read_row("climb_r19_therm", optimum, lambda, current_a);
@@ -574,25 +596,14 @@ task automatic test_climb_r19_thermal();
 
   apb_read_ok(ADDR_THERM_CEIL0, data);
   ceiling = int'(data[8*PRICE_THERMAL_CLUSTER+:8]);
-  for (int n = price_log.size() - 6; n < price_log.size(); n++) values.push_back(price_log[n].lambda);
-  values.sort();
-  settled = values[3];
-  band    = price_band(price_log[$]);
-  late    = 0;
-  for (int n = ceiling_pair + PRICE_LAMBDA_PAIRS; n < price_log.size(); n++) begin
-    if (real'(price_log[n].lambda - settled) > band || real'(settled - price_log[n].lambda) > band) begin
-      late++;
-    end
-  end
+  below   = price_bases_below(ceiling_pair + PRICE_LAMBDA_PAIRS, optimum,
+                              ~(8'h1 << PRICE_THERMAL_CLUSTER));
+  error_count += below;
   $display("METRIC climb_r19_thermal_ceiling %0d code target %0d", ceiling, 130);
-  $display("METRIC climb_r19_thermal_lambda_late_pairs %0d pairs target 0", late);
+  $display("METRIC climb_r19_thermal_bases_below %0d pair-clusters target 0", below);
   if (ceiling != 130) begin
     error($sformatf("thermal ceiling of cluster %0d is %0d, expected 130", PRICE_THERMAL_CLUSTER,
                     ceiling));
-  end
-  if (late != 0) begin
-    error($sformatf("lambda outside %0.1f of its settled %0d in %0d pairs from pair %0d after the ceiling",
-                    band, settled, late, PRICE_LAMBDA_PAIRS));
   end
   price_judge("climb_r19_thermal", clb_last_pair_tput, optimum);
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 + PRICE_SLOW_EPOCHS / 2 - 4);
