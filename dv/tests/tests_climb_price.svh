@@ -625,8 +625,10 @@ task automatic test_climb_r20_mode_change(input int first_mode, input string nam
   start_code = (first_mode == MODE_EFFIC) ? PWR_SAFE_FCODE + 16 : clb_table_top();
   price_setup("dv/tests/cases/climb_exchange.scn", first_mode, start_code);
   clb_wait_epochs(PRICE_OTHER_EPOCHS - 1);
+  // Energy-efficiency mode climbs, so its λ may stand above the floor
   apb_read_ok(ADDR_LAMBDA, data);
-  $display("METRIC %s_lambda_before %0d lambda target %0d", name, data[15:0], CLB_LAMBDA_MIN);
+  $display("METRIC %s_lambda_before %0d lambda target %s", name, data[15:0],
+           (first_mode == MODE_EFFIC) ? "none" : $sformatf("%0d", CLB_LAMBDA_MIN));
   if (first_mode != MODE_EFFIC && int'(data[15:0]) != CLB_LAMBDA_MIN) begin
     error($sformatf("lambda %0d before the change into cap-and-climb, floor %0d", data[15:0],
                     CLB_LAMBDA_MIN));
