@@ -2893,13 +2893,13 @@ Source  Unit      Codes           Ready
 An event of a source without a ready is taken in the cycle it is presented.
 The ready of source *s* is high in cycle *t* + 1 when queue *s* holds fewer
 than four events at the end of cycle *t*, or when the FIFO holds 128 entries
-in cycle *t*. It is low while ``rst_n`` is low and in the first cycle after
-reset. An event of source *s* is taken in a cycle with its ready high. While
-the ready is low the unit keeps presenting the same event and chooses no new
-one. Its later events wait in its own pending slots and are chosen in the
-unit's own order once the held event is taken. In the rules of sections 11.7
-and 12.6 an event is then sent in the first cycle in which the unit's output
-is empty or taken, and its data is read in that cycle.
+in cycle *t*. It is low in every reset cycle and in the first cycle after
+reset (section 15.8). An event of source *s* is taken in a cycle with its
+ready high. While the ready is low the unit keeps presenting the same event
+and chooses no new one. Its later events wait in its own pending slots and
+are chosen in the unit's own order once the held event is taken. In the rules
+of sections 11.7 and 12.6 an event is then sent in the first cycle in which
+the unit's output is empty or taken, and its data is read in that cycle.
 
 An event taken from source *s* in cycle *t* is handled by the first rule that
 applies:
@@ -3032,6 +3032,15 @@ Reset empties the FIFO and the queues, sets *p* to 7 and sets every residency co
 residency counter, accumulator, snapshot and LOG_DROP to 0. The RAMs are not
 written at reset. A counter word that has not been written since reset or
 the last residency clear reads 0. The first µs tick after reset is counted.
+
+The readies of sources 5 to 7 are low in every cycle in which ``rst_n`` is
+low, the first included, and in the first cycle after reset. No event is
+therefore taken from the thermal, droop or sequencer unit while either side
+is in reset, and an event that such a unit holds when reset begins is lost
+with the rest of its state. The queue state is cleared only at the edge that
+ends the first reset cycle, so the readies are gated by ``rst_n`` within the
+cycle, as ``pready`` is (section 3.1). Events of sources 0 to 4 in a reset
+cycle are ignored.
 
 15.9 Meetings
 -------------

@@ -9,12 +9,14 @@ no_pop_empty
 no_loss
 queue_order
 drop_rule
+ready_reset
 no_starve
 
 [options]
 mode prove
 queue_order: depth 3
 drop_rule: depth 3
+ready_reset: depth 3
 no_starve: depth 3
 
 [engines]
@@ -24,6 +26,7 @@ no_pop_empty: abc pdr
 no_loss: abc pdr
 queue_order: smtbmc yices
 drop_rule: smtbmc yices
+ready_reset: smtbmc yices
 no_starve: smtbmc yices
 
 [script]
@@ -33,6 +36,7 @@ no_pop_empty:  read_slang -D CHECK_NO_POP_EMPTY -f lyr_log.f --top lyr_log_forma
 no_loss:       read_slang -D CHECK_NO_LOSS -D FREE_WRITES -G DEPTH=4 -f lyr_log.f --top lyr_log_formal
 queue_order:   read_slang -D CHECK_QUEUE_ORDER -f lyr_log.f --top lyr_log_formal
 drop_rule:     read_slang -D CHECK_DROP_RULE -f lyr_log.f --top lyr_log_formal
+ready_reset:   read_slang -D CHECK_DROP_RULE -D FREE_RESET -f lyr_log.f --top lyr_log_formal
 no_starve:     read_slang -D CHECK_NO_STARVE -f lyr_log.f --top lyr_log_formal
 prep -top lyr_log_formal
 

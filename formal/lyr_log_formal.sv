@@ -30,7 +30,7 @@ module lyr_log_formal
   typedef logic [LEVEL_W-1:0] level_t;
 
   // ==========================================================================
-  // Reset in the first cycle only
+  // Reset in the first cycle, and at any later cycle with FREE_RESET
   // ==========================================================================
   logic started_q = 1'b0;
 
@@ -38,9 +38,17 @@ module lyr_log_formal
     started_q <= 1'b1;
   end
 
+`ifdef FREE_RESET
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+`else
   always_comb begin
     assume (rst_n == started_q);
   end
+`endif
 
   // ==========================================================================
   // Read spacing
@@ -404,10 +412,12 @@ module lyr_log_formal
 
   for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_drop
     if (READY_SOURCES[s]) begin : g_ready
+      // Low in every reset cycle, including the first, where the ready
+      // register still holds its value from before
       p_ready_rule :
       assert property (@(posedge clk)
-          !rst_n || (after_reset_q ? !ready[s] :
-                     (ready[s] == ((queue_q[s] != queue_level_t'(QUEUE_DEPTH)) || full_q))));
+          (!rst_n || after_reset_q) ? !ready[s] :
+          (ready[s] == ((queue_q[s] != queue_level_t'(QUEUE_DEPTH)) || full_q)));
 
       p_ready_no_drop :
       assert property (@(posedge clk) !rst_n || !drop[s] || full_q);

@@ -151,7 +151,10 @@ module lyr_log_collect
     end
   end
 
-  assign ready = ready_q;
+  // The queue state clears only at the first reset edge, so the ready is
+  // gated by rst_n as well to be low in the first cycle of a reset. pready
+  // of the register file is gated the same way.
+  assign ready = rst_n ? ready_q : '0;
 
   // ==========================================================================
   // Drops

@@ -200,6 +200,12 @@ always @(posedge clk) begin
   logic [15:0] irq_expected;
 
   if (rst_n !== 1'b1) begin
+    if (log_monitor_on && {u_dut.event_bus.ready_therm, u_dut.event_bus.ready_droop,
+                           u_dut.event_bus.ready_dvfs} !== 3'b000) begin
+      log_mismatch($sformatf("readies %b to the therm, droop and dvfs units in a reset cycle",
+                             {u_dut.event_bus.ready_therm, u_dut.event_bus.ready_droop,
+                              u_dut.event_bus.ready_dvfs}));
+    end
     log_ref.reset();
     log_in_access  = 1'b0;
     log_clear_next = '0;

@@ -335,10 +335,18 @@ module lyr_log_sva
   assert property (@(posedge clk) disable iff (!rst_n) drop_count == drop_expected)
   else $error("LOG_DROP %0d where the queue rule gives %0d", drop_count, drop_expected);
 
+  // The ready is gated by rst_n itself, so the rule holds only in cycles out
+  // of reset. The disable condition reads rst_n after the edge that releases
+  // reset, so it would let the rule run in the last reset cycle. This check
+  // has no disable, because the ready must be low in every reset cycle.
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> ((source_ready & ready_sources) == '0))
+  else $error("ready %b to the units in a reset cycle", source_ready & ready_sources);
+
   for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_ready
     a_ready_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ready_sources[s] |-> (source_ready[s] == (!after_reset &&
+      (rst_n && ready_sources[s]) |-> (source_ready[s] == (!after_reset &&
                             ((expected_entry[s].size() < QUEUE_DEPTH) || full_before))))
     else $error("ready of source %0d is %0d against the queue rule", s, source_ready[s]);
   end
@@ -419,7 +427,7 @@ bind lyr_log lyr_log_sva u_sva (
     .store         (u_collect.store),
     .drop          (u_collect.drop),
     .written       (u_collect.written),
-    .source_ready  (u_collect.ready_q),
+    .source_ready  (u_collect.ready),
     .ready_sources (u_collect.READY_SOURCES),
     .last          (u_collect.last_q),
     .full          (fifo_full),
