@@ -819,6 +819,16 @@ not depend on CTRL.EN. The interrupt status bit of a
 rising alert is set at the edge after the registered alert rises, so it reads
 set from the second cycle after the pin.
 
+8.5 Reset
+---------
+
+Reset clears the medians, the sample counts, both rail powers and the
+registered alerts, sets the overcurrent ceiling to 255 and makes both rails
+stale. Samples and alerts in reset cycles are ignored. A sample in the first
+cycle after reset is the first of the three that make a rail fresh, so a rail
+sampled in the first three cycles after reset is fresh, with the medians of
+those three samples, from the fourth cycle.
+
 9 Limiter
 =========
 

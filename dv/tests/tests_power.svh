@@ -1791,6 +1791,129 @@ task automatic test_limit_margin_in_guard_band();
 endtask
 
 // ============================================================================
+// Resets of one to three cycles under rail samples
+// ============================================================================
+localparam int unsigned PWR_RESET_SAMPLES = 3;
+localparam int unsigned PWR_FULL_SCALE    = 4095;
+
+// Forced pin values are static, because a force takes no automatic variable
+logic [NUM_RAILS-1:0][SAMPLE_W-1:0] pwr_forced_v;
+logic [NUM_RAILS-1:0][SAMPLE_W-1:0] pwr_forced_i;
+
+// Every reset cycle carries a full-scale sample on both rails and a high
+// uncore alert, all of which must be ignored. The first three cycles after
+// reset carry samples that alone make the medians, so both rails must be
+// fresh in the fourth cycle and not before.
+task automatic pwr_reset_under_samples(input int unsigned reset_cycles);
+  int          v_code    [NUM_RAILS][PWR_RESET_SAMPLES];
+  int          i_code    [NUM_RAILS][PWR_RESET_SAMPLES];
+  int          v_expected[NUM_RAILS];
+  int          i_expected[NUM_RAILS];
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  bit          slverr;
+
+  // Three samples per rail around a known middle value, in random order
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    int low;
+    int middle;
+    int high;
+    int pick;
+    int swap;
+    low    = 200 + $urandom_range(800);
+    middle = low + 1 + $urandom_range(800);
+    high   = middle + 1 + $urandom_range(800);
+    v_code[r] = '{low, middle, high};
+    for (int k = PWR_RESET_SAMPLES - 1; k > 0; k--) begin
+      pick            = $urandom_range(k);
+      swap            = v_code[r][k];
+      v_code[r][k]    = v_code[r][pick];
+      v_code[r][pick] = swap;
+    end
+    for (int k = 0; k < PWR_RESET_SAMPLES; k++) i_code[r][k] = v_code[r][k] - 150;
+    v_expected[r] = middle;
+    i_expected[r] = middle - 150;
+  end
+
+  // Reset placed inside the power sequence of a tick
+  do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
+  repeat (reset_cycles) @(posedge clk);
+  pwr_ceiling_check_on = 1'b0;
+  u_plant.u_invariants.disarm();
+  rst_n <= 1'b0;
+  @(negedge clk);
+  pwr_forced_v = {NUM_RAILS{SAMPLE_W'(PWR_FULL_SCALE)}};
+  pwr_forced_i = {NUM_RAILS{SAMPLE_W'(PWR_FULL_SCALE)}};
+  force rail_valid = '1;
+  force rail_v = pwr_forced_v;
+  force rail_i = pwr_forced_i;
+  oc_alert_inject[RAIL_UNCORE] = 1'b1;
+  repeat (reset_cycles) @(posedge clk);
+  rst_n <= 1'b1;
+
+  // STATUS read with its setup phase in the first cycle after reset, beside
+  // the samples of cycles 1 to 3
+  fork
+    apb_read(ADDR_STATUS, status, slverr);
+    for (int k = 0; k < PWR_RESET_SAMPLES; k++) begin
+      @(negedge clk);
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        pwr_forced_v[r] = SAMPLE_W'(v_code[r][k]);
+        pwr_forced_i[r] = SAMPLE_W'(i_code[r][k]);
+      end
+      force rail_v = pwr_forced_v;
+      force rail_i = pwr_forced_i;
+      oc_alert_inject[RAIL_UNCORE] = 1'b0;
+      if (u_dut.telem_bus.stale !== '1) begin
+        error($sformatf("%0d-cycle reset: stale %b in cycle %0d after reset", reset_cycles,
+                        u_dut.telem_bus.stale, k + 1));
+      end
+      if (u_dut.telem_bus.oc_alert !== '0) begin
+        error($sformatf("%0d-cycle reset: registered alert %b in cycle %0d after reset",
+                        reset_cycles, u_dut.telem_bus.oc_alert, k + 1));
+      end
+    end
+  join
+  if (slverr || status[STATUS_STALE+:NUM_RAILS] != '1 || status[STATUS_ENABLED]) begin
+    error($sformatf("%0d-cycle reset: STATUS 0x%08h, pslverr %0d in the first cycle", reset_cycles,
+                    status, slverr));
+  end
+
+  // Cycle 4: fresh, with the medians of the three samples
+  @(negedge clk);
+  release rail_valid;
+  release rail_v;
+  release rail_i;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (u_dut.telem_bus.stale[r] !== 1'b0 || int'(u_dut.telem_bus.v_med[r]) != v_expected[r] ||
+        int'(u_dut.telem_bus.i_med[r]) != i_expected[r]) begin
+      error($sformatf(
+            "%0d-cycle reset: rail %0d in cycle 4 stale %b medians %0d %0d, expected fresh %0d %0d",
+            reset_cycles, r, u_dut.telem_bus.stale[r], u_dut.telem_bus.v_med[r],
+            u_dut.telem_bus.i_med[r], v_expected[r], i_expected[r]));
+    end
+  end
+  @(posedge clk);
+  apb_read_ok(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_BIT_OC_UNCORE] || !irq_status[IRQ_BIT_STALE]) begin
+    error($sformatf("%0d-cycle reset: IRQ_STATUS 0x%08h, expected STALE and no OC_UNCORE",
+                    reset_cycles, irq_status));
+  end
+  u_plant.u_invariants.forget_outstanding();
+endtask
+
+task automatic test_telem_reset_lengths();
+  for (int unsigned cycles = 1; cycles <= 3; cycles++) begin
+    pwr_setup("dv/tests/cases/pwr_steady.scn");
+    set_max_cycles(cycle_count + 600 * CYCLES_PER_US);
+    pwr_wait_us(40 + $urandom_range(40));
+    pwr_reset_under_samples(cycles);
+    pwr_wait_us(20);
+  end
+  pwr_finish_checks(150);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_power_test(input string name, output bit found);
@@ -1816,6 +1939,7 @@ task automatic run_power_test(input string name, output bit found);
     "window_restart_on_commit":      test_window_restart_on_commit();
     "telem_snapshot_edge":           test_telem_snapshot_edge();
     "limit_margin_in_guard_band":    test_limit_margin_in_guard_band();
+    "telem_reset_lengths":           test_telem_reset_lengths();
     default: begin
       if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
         seed = name.substr(13, name.len() - 1).atoi();

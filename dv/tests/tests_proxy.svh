@@ -1293,6 +1293,7 @@ task automatic test_proxy_rail_estimates();
   proxy_config wide;
   real         low_pct;
   int          answers;
+  int          reset_cycles;
   int          offsets [] = '{1, 2, 100, 207, 208, 209, 210, 250, 369, 370, 399};
 
   prx_setup("dv/tests/cases/prx_steady.scn");
@@ -1378,10 +1379,9 @@ task automatic test_proxy_rail_estimates();
   repeat (20) @(posedge clk);
   prx_monitor_on = 1'b0;
   prx_limit_on   = 1'b0;
-  // A two-cycle reset trips the median and staleness checks of the
-  // telemetry checker, whose $past reaches back across the reset, so the
-  // reset here is three cycles or longer
-  reset_dut($urandom_range(3, RESET_CYCLES));
+  reset_cycles = $urandom_range(2, RESET_CYCLES);
+  note($sformatf("reset of %0d cycles", reset_cycles));
+  reset_dut(reset_cycles);
   prx_est_pulse(33, 44);
   u_plant.u_invariants.forget_outstanding();
   prx_monitor_on = 1'b1;

@@ -32,6 +32,20 @@ module lyr_telem_sva
   localparam int unsigned TICK_TO_VALID = 5;
   // verilog_format: on
 
+  // Low in the cycle after every reset edge. The disable condition reads
+  // rst_n after the edge that releases reset, so the attempts at that edge
+  // and the next one run, and their look back reaches into reset. The checks
+  // that compare with the cycle before therefore also need this flag.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Power valid
   // --------------------------------------------------------------------------
@@ -65,7 +79,7 @@ module lyr_telem_sva
   // --------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     a_median_on_sample :
-    assert property (@(posedge clk) disable iff (!rst_n) ((v_med[r] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && ((v_med[r] != $past(
         v_med[r]
     )) || (i_med[r] != $past(
         i_med[r]
@@ -75,11 +89,15 @@ module lyr_telem_sva
     else $error("rail %0d median moved without a sample", r);
 
     a_fresh_on_sample :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(stale[r]) |-> $past(rail_valid[r]))
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $fell(
+        stale[r]
+    ) |-> $past(
+        rail_valid[r]
+    ))
     else $error("rail %0d became fresh without a sample", r);
 
     a_stale_on_tick :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         stale[r]
     ) |-> ($past(
         us_tick
@@ -89,7 +107,7 @@ module lyr_telem_sva
     else $error("rail %0d became stale outside a tick", r);
 
     c_stale :
-    cover property (@(posedge clk) disable iff (!rst_n) $rose(stale[r]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(stale[r]));
 
     c_fresh :
     cover property (@(posedge clk) disable iff (!rst_n) $fell(stale[r]));
@@ -99,7 +117,9 @@ module lyr_telem_sva
   // Overcurrent
   // --------------------------------------------------------------------------
   a_oc_one_flop :
-  assert property (@(posedge clk) disable iff (!rst_n) oc_alert_out == $past(oc_alert_in))
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (oc_alert_out == $past(
+      oc_alert_in
+  )))
   else $error("oc_alert output is not the input registered once");
 
   a_oc_active_with_alert :
