@@ -561,6 +561,52 @@ task automatic test_therm_reset_under_traffic();
 endtask
 
 // ----------------------------------------------------------------------------
+// One-cycle reset with a trip latched and every sensor sampled in it
+// ----------------------------------------------------------------------------
+task automatic test_therm_reset_one_cycle();
+  therm_config settings;
+  logic [31:0] status;
+
+  set_max_cycles(4_000_000);
+  thm_start();
+  thm_force_all(THM_COOL_CODE);
+  settings = thm_settings(THM_THRESH, 16, 8, 2, 6, THM_FLOOR, THM_TRIP_CODE, 1);
+  thm_prepare_enabled(settings, 200);
+  u_plant.u_thermal.force_sensor(4, THM_HOT_CODE);
+  u_plant.u_thermal.force_sensor(7, THM_TRIP_CODE);
+  wait_us(30);
+  if (emergency_shutdown !== 1'b1) error("no trip before the reset");
+
+  // The hot samples of the reset cycle must be ignored
+  u_plant.u_invariants.disarm();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(negedge clk);
+  therm_inject      = '1;
+  therm_inject_code = {NUM_SENSORS{TEMP_W'(THM_TRIP_CODE)}};
+  @(posedge clk);
+  rst_n <= 1'b1;
+
+  // THERM_STATUS read with its setup phase in the first cycle after reset
+  fork
+    apb_read_ok(ADDR_THERM_STATUS, status);
+    begin
+      @(negedge clk);
+      therm_inject = '0;
+      if (emergency_shutdown !== 1'b0) error("emergency_shutdown high after a one-cycle reset");
+    end
+  join
+  if (status != 32'hFFFF_0000) begin
+    error($sformatf("THERM_STATUS 0x%08h after a one-cycle reset", status));
+  end
+  u_plant.u_invariants.forget_outstanding();
+  u_plant.u_thermal.force_sensor(7, THM_COOL_CODE);
+  wait_us(20);
+  if (emergency_shutdown !== 1'b0) error("trip after a one-cycle reset with cool sensors");
+  thm_finish(10000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Tripping sample around a zone entry
 // ----------------------------------------------------------------------------
 // Zone 2 enters throttling at the evaluation of tick T, and sensor 11 trips
@@ -651,7 +697,15 @@ task automatic test_therm_random(input int seed);
   for (int s = 0; s < NUM_SENSORS; s++) u_plant.u_thermal.force_sensor(s, 380 + $urandom_range(120));
   u_plant.u_thermal.noise_codes = $urandom_range(3);
   settings = thm_random_settings();
-  thm_prepare_enabled(settings, 150 + $urandom_range(80));
+
+  // Enabled under settings that let the controller settle, and the random
+  // ones committed after that. Random settings can keep the ceilings moving
+  // for as long as they are in force (a step interval of 0 with a staleness
+  // below the sensor period did), and the wait for a settled controller then
+  // never ends.
+  thm_prepare_enabled(thm_settings(1000, 16, 8, 2, 10, THM_FLOOR, 1023, 4),
+                      150 + $urandom_range(80));
+  thm_commit(settings);
 
   for (int us = 0; us < run_us; us++) begin
     wait_us(1);
@@ -680,6 +734,7 @@ task automatic run_therm_test(input string name, output bit found);
     "oc_before_trip":              test_trip_with_oc(-3);
     "therm_only_mode":             test_therm_only_mode();
     "therm_reset_under_traffic":   test_therm_reset_under_traffic();
+    "therm_reset_one_cycle":       test_therm_reset_one_cycle();
     "therm_trip_at_evaluation":    test_therm_trip_at_evaluation();
     default: begin
       if ($sscanf(name, "therm_random_%d", seed) == 1) test_therm_random(seed);

@@ -39,11 +39,17 @@ module lyr_therm_sva
     end
   end
 
+  // The disable condition reads rst_n after the edge that releases reset, so
+  // the attempts at that edge and the next one run. A check that looks back
+  // one cycle needs past_valid, and one that looks ahead one cycle needs rst_n
+  // in its own cycle, because a reset edge clears what it would see.
+
   // ==========================================================================
   // Trip
   // ==========================================================================
   a_trip_held :
-  assert property (@(posedge clk) disable iff (!rst_n) emergency_shutdown |=> emergency_shutdown)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && emergency_shutdown |=> emergency_shutdown)
   else $error("emergency_shutdown fell before reset");
 
   a_trip_same :
@@ -51,7 +57,8 @@ module lyr_therm_sva
   else $error("trip link and emergency_shutdown differ");
 
   a_trip_raised :
-  assert property (@(posedge clk) disable iff (!rst_n) (trip_hit != '0) |=> emergency_shutdown)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && (trip_hit != '0) |=> emergency_shutdown)
   else $error("a tripping sample did not raise emergency_shutdown");
 
   a_trip_cause :
@@ -71,10 +78,8 @@ module lyr_therm_sva
   // ==========================================================================
   for (genvar s = 0; s < NUM_SENSORS; s++) begin : g_sensor
     a_valid_fresh :
-    // A valid in the last reset cycle is not taken, so the first cycle after
-    // reset is left out
-    assert property (@(posedge clk) disable iff (!rst_n) past_valid && therm_valid[s] |=>
-                     !sensor_stale[s])
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && therm_valid[s] |=> !sensor_stale[s])
     else $error("sensor %0d stale after a sample", s);
 
     a_stale_on_tick :
@@ -150,7 +155,7 @@ module lyr_therm_sva
   // The zones make their compares in the snapshot cycle, so the settings must
   // not change before the evaluation.
   a_cfg_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) snap |=> $stable(therm_cfg))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && snap |=> $stable(therm_cfg))
   else $error("thermal settings changed between snapshot and evaluation");
 
   a_throt_irq :
