@@ -380,3 +380,73 @@ shown with a failing case. The fix is in the specification and the design.
        no increase or compute lowering is decided in the two cycles after
        it.
      - ``table_write_while_stopping``, which fails without the fix.
+
+5 Reset review
+==============
+
+The reset behaviour of the units was checked against the rule that no port
+accepts a transfer while the logic behind it is in reset, with resets of one
+to three cycles placed in live traffic. Each fault below was shown with a
+failing case before it was fixed, except where the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - Found by reading the RTL, and shown by the ``drop_rule`` and
+       ``ready_in_reset`` proofs on the old collector. The event collector's
+       ready to the thermal, droop and sequencer units came straight from a
+       register that reset clears only at the end of the first reset cycle.
+       In that cycle a unit with an event saw the event taken while the log
+       was in reset. Both sides are cleared at the same edge, so nothing was
+       lost that the reset would not clear anyway, but the ready broke the
+       reset rule.
+     - Low
+     - The ready is gated by ``rst_n`` within the cycle, as ``pready`` is.
+       The bound checker and the log tests check it in every reset cycle,
+       and the collector proof takes resets at any cycle.
+     - ``ready_in_reset`` and ``drop_rule`` proofs, ``log_reset_traffic``,
+       ``telem_reset_lengths``.
+   * - Z2
+     - In the simulator, after a reset of one or two cycles, the telemetry
+       checker reported ``a_median_on_sample`` and ``a_stale_on_tick`` on a
+       correct design, and ``a_oc_one_flop`` after any length with the alert
+       pin high in the last two reset cycles. The disable condition reads
+       ``rst_n`` after the edge that releases reset, so the attempt at that
+       edge ran, and its ``$past`` compared the reset values with values from
+       before or inside the reset. The collector's ready rule failed the same
+       way after a one-cycle reset once the ready was gated.
+     - Low
+     - The checks that look back one cycle apply only where the previous edge
+       was out of reset, and the ready rule only in cycles out of reset. The
+       rail-estimate test resets for two to eight cycles again.
+     - ``telem_reset_lengths``, ``proxy_rail_estimates``.
+   * - Z3
+     - Found by reading the thermal checker and not shown by a run before the
+       fix. After a one-cycle reset its
+       checks that look one cycle ahead (``a_trip_held``, ``a_trip_raised``,
+       ``a_valid_fresh`` and ``a_cfg_steady``) started in the reset cycle
+       and saw the values that the reset edge clears, for example a latched
+       trip or a sensor sampled in the reset cycle.
+     - Low
+     - Those checks start only in a cycle with ``rst_n`` high.
+     - ``therm_reset_one_cycle``, a one-cycle reset with the trip latched
+       and every sensor sampled hot in the reset cycle.
+   * - Z4
+     - ``therm_random_1`` met its cycle watchdog in Verilator, both from a
+       random start and from zeros, with no mismatch against the thermal
+       model. Verilator drew other random settings than the simulator (a step
+       interval of 0, steps of 6 codes, a hysteresis of 8 and a sensor
+       staleness of 2 µs against the plant's 4 µs sensor period). The test
+       committed them before it waited for a settled controller, and under
+       them the controller was never idle for the 2000 cycles the wait asks
+       for. The random start was not the cause.
+     - Low
+     - The test enables the controller under settings that settle and then
+       commits the random ones.
+     - ``therm_random_1``, ``therm_random_2``, in both simulators.
