@@ -341,7 +341,7 @@ module lyr_log_sva
   // has no disable, because the ready must be low in every reset cycle.
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> ((source_ready & ready_sources) == '0))
-  else $error("ready %b to the units in a reset cycle", source_ready & ready_sources);
+  else $error("ready %b to the units in a reset cycle", $sampled(source_ready & ready_sources));
 
   for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_ready
     a_ready_rule :
