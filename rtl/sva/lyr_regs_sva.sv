@@ -226,7 +226,7 @@ module lyr_regs_sva
   // --------------------------------------------------------------------------
   a_active_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (started && !commit_now) |=> sh_active == active_prev)
+    rst_n && started && !commit_now |=> sh_active == active_prev)
   else $error("active copy changed outside a commit");
 
   a_active_loaded :
@@ -260,7 +260,7 @@ module lyr_regs_sva
 
   a_table_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (started && !table_write) |=> tables == tables_prev)
+    rst_n && started && !table_write |=> tables == tables_prev)
   else $error("table changed without a table write");
 
   a_enable_after_check :
@@ -309,7 +309,7 @@ module lyr_regs_sva
 
   a_irq_clear_by_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (started && (irq_clear == '0)) |=> (irq_status_q & irq_status_prev) == irq_status_prev)
+    rst_n && started && (irq_clear == '0) |=> (irq_status_q & irq_status_prev) == irq_status_prev)
   else $error("interrupt status cleared without a write");
 
   // --------------------------------------------------------------------------
