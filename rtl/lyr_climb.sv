@@ -419,6 +419,8 @@ module lyr_climb
   // ==========================================================================
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
+  logic        [       PWR_W+1:0] asks;
+  logic signed [       PWR_W+2:0] room;
   logic                           any_rise;
   logic        [            19:0] spread_delta;
   fcode_t      [NUM_CLUSTERS-1:0] clamp;
@@ -468,7 +470,6 @@ module lyr_climb
       .gain            (gain),
       .elastic         (elastic),
       .kept            (measured & ~flagged),
-      .budget_cut      (budget_cut),
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
@@ -490,6 +491,8 @@ module lyr_climb
       .chosen          (chosen),
       .chosen_sum      (chosen_sum),
       .headroom        (headroom),
+      .asks            (asks),
+      .room            (room),
       .any_rise        (any_rise),
       .spread_delta    (spread_delta),
       .parked_now      (parked_now),
@@ -537,6 +540,22 @@ module lyr_climb
       .budget_cut  (budget_cut),
       .half_delta  (half_delta)
   );
+
+  // ==========================================================================
+  // Price strobe to the limiter
+  // ==========================================================================
+  logic price_valid_q;
+  logic en_price_valid;
+
+  assign en_price_valid = (last && pair_valid) || price_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_valid_q <= 1'b0;
+    end else if (en_price_valid) begin
+      price_valid_q <= last && pair_valid;
+    end
+  end
 
   // ==========================================================================
   // Sign pattern
@@ -752,6 +771,10 @@ module lyr_climb
   assign climb.budget_cut        = budget_cut;
   assign climb.half_delta        = half_delta;
   assign climb.entry             = entry;
+  assign climb.running           = run_q;
+  assign climb.price_valid       = price_valid_q;
+  assign climb.asks              = asks;
+  assign climb.room              = room;
 
   // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
   // ceiling's to act on

@@ -46,7 +46,6 @@ module lyr_climb_budget
     input grad_t   [NUM_CLUSTERS-1:0] gain,
     input logic    [NUM_CLUSTERS-1:0] elastic,
     input logic    [NUM_CLUSTERS-1:0] kept,
-    input logic                       budget_cut,
     input lambda_t                    lambda,
 
     // Pair sums
@@ -78,6 +77,8 @@ module lyr_climb_budget
     output logic        [             3:0] chosen,
     output logic        [       SUM_W-1:0] chosen_sum,
     output logic signed [      HEAD_W-1:0] headroom,
+    output logic        [       PWR_W+1:0] asks,
+    output logic signed [       PWR_W+2:0] room,
     output logic                           any_rise,
     output logic        [            19:0] spread_delta,
     output logic        [NUM_CLUSTERS-1:0] parked_now,
@@ -387,14 +388,35 @@ module lyr_climb_budget
 
   logic [7:0] need_rise_v;
 
-  // A crossing down only pays when the budget cut a step-up last time and a
-  // cluster outside the top entry is stepping up now, to spend the saving
-  logic [NUM_CLUSTERS-1:0] spender;
+  // A crossing up opens every code of the entry it needs to its members, so
+  // each is credited up to that entry's top or its own, whichever is lower.
+  // Crediting only this pair's step priced a crossing below a poorer
+  // cluster's own ratio, and the two waited on each other.
+  fcode_t [NUM_CLUSTERS-1:0] gained;
+  fcode_t                    need_top;
+
+  assign need_top = vf[need_q].fcode;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      spender[c] = kept[c] && !move[c][CLIMB_MOVE_W-1] && (move[c] != '0) &&
-                   (target0_q[c] <= edge_code);
+      gained[c] = target0_q[c];
+      if (up_now) begin
+        gained[c] = (top[c] < need_top) ? top[c] : need_top;
+        if (gained[c] < target0_q[c]) begin
+          gained[c] = target0_q[c];
+        end
+      end
+    end
+  end
+
+  // Own down verdicts of this pair. A crossing down moves the top entry only
+  // when every cluster in it steps down by its own rule, because the rail
+  // saving alone is priced below λ's settling point and would cycle the rail.
+  logic [NUM_CLUSTERS-1:0] going_down;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      going_down[c] = kept[c] && move[c][CLIMB_MOVE_W-1];
     end
   end
 
@@ -409,10 +431,10 @@ module lyr_climb_budget
       need_rise_v <= vf[need_q].vcode - entry_vcode;
       cand_up_q <= pair_valid && up_now;
       cand_down_q <= pair_valid && !effic && (need_q == entry_q) && !entry_zero &&
-                     (held_top_q <= entry_below) && budget_cut && (spender != '0);
+                     (held_top_q <= entry_below);
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         member_q[c] <= target0_q[c] > edge_code;
-        over_q[c]   <= (target0_q[c] > edge_code) ? target0_q[c] - edge_code : '0;
+        over_q[c]   <= (target0_q[c] > edge_code) ? gained[c] - edge_code : '0;
       end
     end
   end
@@ -615,7 +637,7 @@ module lyr_climb_budget
       take_down_q <= 1'b0;
     end else if (en_decide) begin
       take_up_q <= cand_up_q && present_q && (effic ? all_elastic : gain_wins_q);
-      take_down_q <= cand_down_q && present_q && ((member_q & ~kept) == '0) && ($signed(
+      take_down_q <= cand_down_q && present_q && ((member_q & ~going_down) == '0) && ($signed(
           {1'b0, rail_weight_q}
       ) > $signed(
           {{(PSUM_W - SUM_W) {loss_band_q[SUM_W]}}, loss_band_q}
@@ -649,6 +671,7 @@ module lyr_climb_budget
   logic [MUL_W-1:0] level_mul_y;
   logic [      3:0] chosen_q;
   logic [SUM_W-1:0] chosen_sum_q;
+  logic [SUM_W-1:0] full_sum_q;
   logic             any_rise_q;
 
   lyr_climb_level #(
@@ -687,8 +710,44 @@ module lyr_climb_budget
       .mul_y      (level_mul_y),
       .chosen     (chosen_q),
       .chosen_sum (chosen_sum_q),
+      .full_sum   (full_sum_q),
       .any_rise   (any_rise_q)
   );
+
+  // ==========================================================================
+  // Asks and headroom for λ: slot 36
+  // ==========================================================================
+  // The asks are the full step's cost, with a crossing's rail change when it
+  // passed its λ test. An energy-efficiency crossing is taken without one, so
+  // it asks nothing.
+  localparam int unsigned ASK_W  = PWR_W + 2;
+  localparam int unsigned ROOM_W = PWR_W + 3;
+  localparam logic [SLOT_W-1:0] SLOT_PRICE = SLOT_W'(LEVEL_BASE + 14);
+
+  logic [       SUM_W:0] asks_sum;
+  logic [      ASK_W-1:0] price_asks_q;
+  logic signed [ROOM_W-1:0] price_room_q;
+  logic                  en_price;
+
+  assign en_price = at_post(post_q, post_count_q, SLOT_PRICE);
+  assign asks_sum = {1'b0, full_sum_q} +
+                    (SUM_W + 1)'((take_up_q && !effic) ? rail_cost_q : 16'd0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_asks_q <= '0;
+      price_room_q <= '0;
+    end else if (en_price) begin
+      price_asks_q <= (asks_sum > (SUM_W + 1)'({ASK_W{1'b1}})) ? '1 : asks_sum[ASK_W-1:0];
+      if (headroom_q > head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
+        price_room_q <= {1'b0, {(ROOM_W - 1) {1'b1}}};
+      end else if (headroom_q < -head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
+        price_room_q <= -{1'b0, {(ROOM_W - 1) {1'b1}}};
+      end else begin
+        price_room_q <= headroom_q[ROOM_W-1:0];
+      end
+    end
+  end
 
   // ==========================================================================
   // δ of the next pair: slots 1, 2, 17 and 19
@@ -755,6 +814,8 @@ module lyr_climb_budget
   assign chosen       = chosen_q;
   assign chosen_sum   = chosen_sum_q;
   assign headroom     = headroom_q;
+  assign asks         = price_asks_q;
+  assign room         = price_room_q;
   assign any_rise     = any_rise_q;
   assign spread_delta = spread_delta_q;
   assign parked_now   = parked_now_q;

@@ -20,13 +20,20 @@ interface lyr_climb_if;
   logic                      pair_active;
   count_t                    pair_count;
 
+  // Price of a watt: asks and headroom at each pair end
+  logic                      running;
+  logic                      price_valid;
+  logic   [     PWR_W+1:0]   asks;
+  logic signed [PWR_W+2:0]   room;
+
   modport climb(
       output request, base, step, grad_t_filt, grad_p_filt,
       output sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,
-      output pair_active, pair_count
+      output pair_active, pair_count,
+      output running, price_valid, asks, room
   );
   modport arb(input request);
-  modport limit(input budget_cut);
+  modport limit(input running, price_valid, asks, room);
   modport regs(
       input request, base, step, grad_t_filt, grad_p_filt,
       input sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,

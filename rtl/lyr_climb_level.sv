@@ -51,6 +51,7 @@ module lyr_climb_level
     // Chosen level
     output logic [      3:0] chosen,
     output logic [SUM_W-1:0] chosen_sum,
+    output logic [SUM_W-1:0] full_sum,
     output logic             any_rise
 );
 
@@ -233,6 +234,20 @@ module lyr_climb_level
     end
   end
 
+  // Cost of the full step, the climber's asks before any halving
+  logic [SUM_W-1:0] full_sum_q;
+  logic             en_full_sum;
+
+  assign en_full_sum = en_level_left && (level == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_sum_q <= '0;
+    end else if (en_full_sum) begin
+      full_sum_q <= level_sum_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level_rest_q <= '0;
@@ -319,6 +334,7 @@ module lyr_climb_level
 
   assign chosen     = chosen_q;
   assign chosen_sum = chosen_sum_q;
+  assign full_sum   = full_sum_q;
   assign any_rise   = any_rise_q;
 
 endmodule

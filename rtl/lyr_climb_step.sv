@@ -120,7 +120,6 @@ module lyr_climb_step
   logic use_cap;
   logic forced_up;
   logic forced_up_q;
-  logic cap_down_q;
 
   assign use_cap = !effic || cap_rule;
 
@@ -151,17 +150,13 @@ module lyr_climb_step
     if (!rst_n) begin
       dir_q_new   <= DIR_NONE;
       forced_up_q <= 1'b0;
-      cap_down_q  <= 1'b0;
     end else if (at(grad_state, 22)) begin
       dir_q_new   <= dir_elastic;
       forced_up_q <= forced_up;
-      cap_down_q  <= !effic && !elastic_low && (dir_elastic == DIR_DOWN);
     end
   end
 
-  // Slot 23: step size doubles on a repeat, halves on a flip. A cap-rule step
-  // down of an elastic cluster takes the smallest step, because λ lags the
-  // window and a doubling descent overshoots the trough.
+  // Slot 23: step size doubles on a repeat, halves on a flip
   step_t                  step_old;
   dir_t                   dir_old;
   logic  [CLIMB_STEP_W:0] step_cand;
@@ -172,9 +167,7 @@ module lyr_climb_step
   assign moves    = kept && (dir_q_new != DIR_NONE);
 
   always_comb begin
-    if (cap_down_q) begin
-      step_cand = {1'b0, step_min};
-    end else if (forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old))) begin
+    if (forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old))) begin
       step_cand = {1'b0, step_old >> 1};
     end else if (dir_old == dir_q_new) begin
       step_cand = {step_old, 1'b0};
@@ -312,14 +305,16 @@ module lyr_climb_step
         gain_q      <= '0;
         elastic_q   <= '0;
       end else if (park_write) begin
-        // A step-up cut by the budget keeps the step it took, so that the
-        // size does not wind up while the cap holds the cluster
+        // A step-up cut by the budget keeps the step it took and forgets its
+        // direction, so that the size neither winds up while the cap holds
+        // the cluster nor doubles at the next pair
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           if (parked[c]) begin
             step_q[c] <= step_min;
             dir_q[c]  <= DIR_NONE;
           end else if (!move_c_q[c][MOVE_W-1] && (move_c_q[c] != '0) && (chosen != '0)) begin
             step_q[c] <= ((step_q[c] >> chosen) < step_min) ? step_min : step_q[c] >> chosen;
+            dir_q[c]  <= DIR_NONE;
           end
         end
       end else begin

@@ -783,21 +783,21 @@ module lyr_limit
   // ==========================================================================
   // Lambda
   // ==========================================================================
-  logic   [GUARD_W-1:0] tight_guard;
-  lambda_t              lambda;
-  logic                 lambda_valid;
+  lambda_t lambda;
+  logic    lambda_valid;
 
-  assign tight_guard = (tight_q == 2'(WIN_FAST)) ? guard[WIN_FAST]
-                     : (tight_q == 2'(WIN_MID)) ? guard[WIN_MID] : guard[WIN_SLOW];
+  // The tightest window no longer enters λ
+  logic unused_tight;
+  assign unused_tight = ^tight_q;
 
   lyr_limit_lambda u_lambda (
       .clk         (clk),
       .rst_n       (rst_n),
       .enabled     (enabled),
-      .epoch_tick  (tick.epoch_tick),
-      .budget_cut  (climb.budget_cut),
-      .worst_yl    (worst_yl_q),
-      .tight_guard (tight_guard),
+      .climbing    (climb.running),
+      .price_valid (climb.price_valid),
+      .asks        (climb.asks),
+      .room        (climb.room),
       .lambda_shift(cfg.limit_cfg.lambda_shift),
       .lambda_min  (cfg.limit_cfg.lambda_min),
       .lambda_max  (cfg.limit_cfg.lambda_max),

@@ -1,5 +1,5 @@
 // ============================================================================
-// lyr_limit_lambda.sv : Lagrange weight integrated at each epoch tick
+// lyr_limit_lambda.sv : price of a watt, moved at each pair end
 // ============================================================================
 
 module lyr_limit_lambda
@@ -8,33 +8,32 @@ module lyr_limit_lambda
     input logic clk,
     input logic rst_n,
 
-    input logic                     enabled,
-    input logic                     epoch_tick,
-    input logic                     budget_cut,
-    input logic signed [PWR_W:0]    worst_yl,
-    input logic        [     15:0]  tight_guard,
-    input logic        [      3:0]  lambda_shift,
-    input lambda_t                  lambda_min,
-    input lambda_t                  lambda_max,
+    input logic                        enabled,
+    input logic                        climbing,
+    input logic                        price_valid,
+    input logic        [  PWR_W+1:0]   asks,
+    input logic signed [  PWR_W+2:0]   room,
+    input logic        [        3:0]   lambda_shift,
+    input lambda_t                     lambda_min,
+    input lambda_t                     lambda_max,
 
     output lambda_t lambda,
     output logic    lambda_valid
 );
 
   // verilog_format: off
-  localparam int unsigned GUARD_W  = 16;
-  localparam int unsigned YL_W     = PWR_W + 1;
-  localparam int unsigned TERM_W   = YL_W + 1;
-  localparam int unsigned LSUM_W   = TERM_W;
+  localparam int unsigned ASK_W    = PWR_W + 2;
+  localparam int unsigned ROOM_W   = PWR_W + 3;
+  localparam int unsigned TERM_W   = ROOM_W + 1;
+  localparam int unsigned LSUM_W   = TERM_W + 1;
   localparam int unsigned LSHIFT_W = 4;
   // verilog_format: on
-
-  typedef logic signed [YL_W-1:0] yl_t;
 
   // ==========================================================================
   // Stages
   // ==========================================================================
-  // Three stages from the epoch tick: error term, sum, clamp
+  // Three stages from the climber's price strobe: error, sum, clamp
+  logic                       hold;
   logic                       en_lambda_pipe;
   logic        [         1:0] lambda_stage_q;
   logic                       en_term;
@@ -42,7 +41,6 @@ module lyr_limit_lambda
   logic                       en_lambda;
   logic                       en_lambda_valid;
   logic                       lambda_load;
-  yl_t                        excess;
   logic signed [  TERM_W-1:0] term_q;
   logic        [LSHIFT_W-1:0] lambda_shift_q;
   lambda_t                    lambda_low_q;
@@ -51,10 +49,11 @@ module lyr_limit_lambda
   lambda_t                    lambda_q;
   logic                       lambda_valid_q;
 
-  assign en_term         = epoch_tick && enabled;
+  assign hold            = !enabled || !climbing;
+  assign en_term         = price_valid && !hold;
   assign en_sum          = lambda_stage_q[0];
-  assign lambda_load     = lambda_stage_q[1] && enabled;
-  assign en_lambda       = lambda_load || (!enabled && (lambda_q != lambda_min));
+  assign lambda_load     = lambda_stage_q[1] && !hold;
+  assign en_lambda       = lambda_load || (hold && (lambda_q != lambda_min));
   assign en_lambda_valid = lambda_load || lambda_valid_q;
   assign en_lambda_pipe  = en_term || (lambda_stage_q != '0);
 
@@ -67,15 +66,10 @@ module lyr_limit_lambda
   end
 
   // --------------------------------------------------------------------------
-  // Error term
+  // Error: asks less headroom
   // --------------------------------------------------------------------------
-  // While the climber's budget cuts step-ups, the term is at least the guard
-  // band, as if the tightest window sat at its limit
-  assign excess = (budget_cut && worst_yl[YL_W-1]) ? '0 : worst_yl;
-
-  // The settings are taken with the error term, because a commit at this tick
-  // changes them from the next cycle. An empty range collapses onto
-  // LAMBDA_MAX, which makes the clamp below independent of its order.
+  // The settings are taken with the error, and an empty range collapses onto
+  // LAMBDA_MAX, which makes the clamp below independent of its order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_q         <= '0;
@@ -83,7 +77,7 @@ module lyr_limit_lambda
       lambda_low_q   <= '0;
       lambda_high_q  <= '0;
     end else if (en_term) begin
-      term_q         <= TERM_W'(excess) + $signed({{(TERM_W - GUARD_W) {1'b0}}, tight_guard});
+      term_q         <= $signed({{(TERM_W - ASK_W) {1'b0}}, asks}) - TERM_W'(room);
       lambda_shift_q <= lambda_shift;
       lambda_low_q   <= (lambda_min > lambda_max) ? lambda_max : lambda_min;
       lambda_high_q  <= lambda_max;
@@ -93,13 +87,12 @@ module lyr_limit_lambda
   // --------------------------------------------------------------------------
   // Sum and clamp
   // --------------------------------------------------------------------------
-  // The term stays below 2^18 + 2^16 and λ below 2^16, so the sum fits the
-  // term's width and needs no extra sign bit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else if (en_sum) begin
-      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) + (term_q >>> lambda_shift_q);
+      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) +
+               LSUM_W'(term_q >>> lambda_shift_q);
     end
   end
 
@@ -107,7 +100,7 @@ module lyr_limit_lambda
     if (!rst_n) begin
       lambda_q <= '0;
     end else if (en_lambda) begin
-      if (!enabled) begin
+      if (hold) begin
         lambda_q <= lambda_min;
       end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
         lambda_q <= lambda_low_q;

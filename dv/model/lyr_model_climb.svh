@@ -318,6 +318,11 @@ class climb_model;
   bit       est_req;
   int       est_vcode    [2];
 
+  // Price strobe to the limiter, high in the cycle after a pair end
+  bit       price_valid;
+  int       asks;
+  int       room;
+
   // Event shown in the next cycle
   bit       ev_valid;
   int       ev_code;
@@ -405,6 +410,7 @@ class climb_model;
   bit       estimates;
   int       est_rail     [2];
   longint   headroom;
+  longint   full_cost;
   longint   level_cost;
   int       level;
   bit [7:0] next_parked;
@@ -613,6 +619,7 @@ class climb_model;
     mid_tick  = in.epoch_tick && in.pair_phase;
     est_req   = 1'b0;
     ev_valid  = 1'b0;
+    price_valid = 1'b0;
     irq       = 1'b0;
 
     // Stop: pair, computation and any awaited estimate abandoned
@@ -1058,9 +1065,7 @@ class climb_model;
 
       if (dir != 0) begin
         k = step[c];
-        if (!effic && !below && dir == -1) begin
-          k = k_min;
-        end else if (forced) begin
+        if (forced) begin
           k = k >> 1;
         end else if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
           k = k >> 1;
@@ -1140,12 +1145,20 @@ class climb_model;
     waiting = 1'b1;
   endfunction
 
-  // A kept cluster stepping up whose target stays at or below entry e - 1
-  function bit stays_below(int e);
+  // Codes that a crossing up opens to a member: up to the top of the entry
+  // the full step needs, or the member's own top
+  function int credited(int c);
+    return max_int(target[c], min_int(top_c[c], job_cfg.entry_top(full_entry)));
+  endfunction
+
+  // Kept clusters with their own down verdict in this pair
+  function bit [7:0] going_down();
+    bit [7:0] result;
+    result = 0;
     for (int c = 0; c < 8; c++) begin
-      if (kept[c] && move[c] > 0 && target[c] <= job_cfg.entry_top(e - 1)) return 1'b1;
+      if (kept[c] && move[c] < 0) result[c] = 1'b1;
     end
-    return 1'b0;
+    return result;
   endfunction
 
   // Crossings and the budget level, once the estimates are in or given up
@@ -1188,7 +1201,7 @@ class climb_model;
       for (int c = 0; c < 8; c++) begin
         if (target[c] > job_cfg.entry_top(e)) begin
           members[c] = 1'b1;
-          gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e));
+          gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
         end
       end
       if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
@@ -1207,16 +1220,10 @@ class climb_model;
       end
     end
 
+    // Crossing down, cap-and-climb only, when every cluster of the top entry
+    // steps down by its own verdict
     if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
-        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut && !stays_below(e)) begin
-      unused_savings++;
-    end
-
-    // Crossing down, cap-and-climb only, when the saving can pay for a step
-    // up that stays below the entry and the budget cut steps last time
-    if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
-        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut &&
-        stays_below(e)) begin
+        hi_fault <= job_cfg.entry_top(e - 1) && estimates) begin
       members = 0;
       gain    = 0;
       for (int c = 0; c < 8; c++) begin
@@ -1225,7 +1232,7 @@ class climb_model;
           gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e - 1));
         end
       end
-      if ((members & ~kept) == 0 && rail_weight > gain + job_cfg.dead_band) begin
+      if ((members & ~going_down()) == 0 && rail_weight > gain + job_cfg.dead_band) begin
         crossings_down++;
         for (int c = 0; c < 8; c++) begin
           if (members[c]) cross_limit[c] = job_cfg.entry_top(e - 1);
@@ -1249,6 +1256,7 @@ class climb_model;
         targets[c] = target_at(c, j);
         level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
       end
+      if (j == 0) full_cost = level_cost;
       if (level_cost > headroom) continue;
       level_entry = entry_of_top(targets, hi_fault);
       if (crossed_up && level_entry > e) begin
@@ -1280,6 +1288,13 @@ class climb_model;
     record.final_entry = entry_of_top(targets, hi_fault);
     if (crossed_up && record.final_entry <= e) budget_refusals++;
 
+    // Asks and headroom for λ: the full step, with the rail change of a
+    // crossing that passed its λ test
+    asks = int'(min_long(full_cost + ((crossed_up && job_cfg.mode == 1) ? rail_change : 0),
+                         (1 << 20) - 1));
+    room = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
+                (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
+
     record.parked     = next_parked;
     record.budget_cut = next_budget_cut;
     record.level      = level;
@@ -1302,16 +1317,20 @@ class climb_model;
       up        = 1'b1;
       edge_code = job_cfg.entry_top(e);
     end else if (job_cfg.mode == 1 && full_entry == e && e > 0 &&
-                 hi_fault <= job_cfg.entry_top(e - 1) && budget_cut && stays_below(e)) begin
+                 hi_fault <= job_cfg.entry_top(e - 1)) begin
+      bit [7:0] down;
+      down      = going_down();
       edge_code = job_cfg.entry_top(e - 1);
       for (int c = 0; c < 8; c++) begin
-        if (target[c] > edge_code && !kept[c]) return 1'b0;
+        if (target[c] > edge_code && !down[c]) return 1'b0;
       end
     end else begin
       return 1'b0;
     end
     for (int c = 0; c < 8; c++) begin
-      if (target[c] > edge_code) gain += longint'(next_gain[c]) * longint'(target[c] - edge_code);
+      if (target[c] > edge_code) begin
+        gain += longint'(next_gain[c]) * longint'((up ? credited(c) : target[c]) - edge_code);
+      end
     end
     return 1'b1;
   endfunction
@@ -1335,11 +1354,13 @@ class climb_model;
         step[c]     = k_min;
         last_dir[c] = DIR_NONE;
       end else if (move[c] > 0 && level > 0) begin
-        step[c] = max_int(k_min, (level < 8) ? step[c] >> level : 0);
+        step[c]     = max_int(k_min, (level < 8) ? step[c] >> level : 0);
+        last_dir[c] = DIR_NONE;
       end
     end
     parked     = next_parked;
     budget_cut = next_budget_cut;
+    price_valid = pair_ended;
 
     if (pair_ended) begin
       if (pairs < 'hFFFF) pairs++;

@@ -159,6 +159,11 @@ class power_model;
   int          lambda;
   int          lambda_base;
   longint      lambda_error;
+  int          lambda_shift_taken;
+  int          lambda_low_taken;
+  int          lambda_high_taken;
+  int          lambda_wait;
+  bit          lambda_hold_seen;
 
   // Ceiling channels: three windows and the current
   int          overshoot      [4];
@@ -169,11 +174,14 @@ class power_model;
   bit          any_over;
   bit          fell;
 
-  // Ceiling. The tests set the highest held code and the climber's budget
-  // flag before every clock().
+  // Ceiling and price. The tests set the highest held code and the
+  // climber's price strobe before every clock().
   int          highest_grant;
   int          highest_held;
-  bit          budget_cut;
+  bit          climbing;
+  bit          price_valid;
+  int          price_asks;
+  int          price_room;
   int          ceiling_wait;
   int          ceiling;
   bit          ceil_active;
@@ -231,7 +239,10 @@ class power_model;
     oc_active      = 1'b0;
     highest_grant  = NO_LIMIT;
     highest_held   = 0;
-    budget_cut     = 1'b0;
+    climbing       = 1'b0;
+    price_valid    = 1'b0;
+    price_asks     = 0;
+    price_room     = 0;
     ceiling_wait   = 0;
     ceiling        = NO_LIMIT;
     ceil_active    = 1'b0;
@@ -248,6 +259,11 @@ class power_model;
     lambda         = 0;
     lambda_base    = 0;
     lambda_error   = 0;
+    lambda_shift_taken = 0;
+    lambda_low_taken   = 0;
+    lambda_high_taken  = 0;
+    lambda_wait    = 0;
+    lambda_hold_seen = 1'b0;
     enabled        = 1'b0;
     commit_waiting = 1'b0;
     cfg            = new();
@@ -341,16 +357,11 @@ class power_model;
       power_due = 1'b1;
     end
 
-    if (epoch_tick && enabled) begin
-      update_lambda();
-    end
+    update_lambda();
     if (epoch_tick && commit_waiting) begin
       cfg            = staged;
       commit_waiting = 1'b0;
       restart_windows();
-      if (!enabled) begin
-        lambda = cfg.lambda_min;
-      end
     end
 
     for (int r = 0; r < 2; r++) begin
@@ -476,15 +487,29 @@ class power_model;
     return int'(next);
   endfunction
 
+  // λ moves three cycles after the climber's price strobe, by the asks less
+  // the headroom. While the climber does not run it follows LAMBDA_MIN from
+  // the next cycle, and a pending move is dropped.
   function void update_lambda();
-    lambda_base  = lambda;
-    lambda_error = longint'(window[tightest]) -
-                   (longint'(cfg.limit[tightest]) - longint'(cfg.guard[tightest]));
-    if (budget_cut && lambda_error < longint'(cfg.guard[tightest])) begin
-      lambda_error = longint'(cfg.guard[tightest]);
+    if (lambda_hold_seen || !enabled) begin
+      lambda      = cfg.lambda_min;
+      lambda_wait = 0;
+    end else if (lambda_wait > 0) begin
+      lambda_wait--;
+      if (lambda_wait == 0) begin
+        lambda = lambda_next(lambda_base, lambda_error, lambda_shift_taken, lambda_low_taken,
+                             lambda_high_taken);
+      end
     end
-    lambda = lambda_next(lambda_base, lambda_error, cfg.lambda_shift, cfg.lambda_min,
-                         cfg.lambda_max);
+    if (price_valid && climbing && enabled) begin
+      lambda_base        = lambda;
+      lambda_error       = longint'(price_asks) - longint'(price_room);
+      lambda_shift_taken = cfg.lambda_shift;
+      lambda_low_taken   = cfg.lambda_min;
+      lambda_high_taken  = cfg.lambda_max;
+      lambda_wait        = 3;
+    end
+    lambda_hold_seen = !climbing;
   endfunction
 
   // Over and hot flags of the four channels for this microsecond

@@ -243,7 +243,10 @@ always @(posedge clk) begin
     end
     commit_before = pwr_model.commit_waiting;
     pwr_model.highest_held = pwr_highest_held();
-    pwr_model.budget_cut   = (u_dut.climb_bus.budget_cut === 1'b1);
+    pwr_model.climbing     = (u_dut.climb_bus.running === 1'b1);
+    pwr_model.price_valid  = (u_dut.climb_bus.price_valid === 1'b1);
+    pwr_model.price_asks   = int'(u_dut.climb_bus.asks);
+    pwr_model.price_room   = int'($signed(u_dut.climb_bus.room));
     pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (commit_before && !pwr_model.commit_waiting) begin
       pwr_commit_cycle = cycle_count;
@@ -1131,10 +1134,9 @@ task automatic test_limit_overshoot_cleared_on_disable();
   pwr_finish_checks(600);
 endtask
 
-// lambda moves at every epoch tick under a fast limit at half the power. The
-// ceiling floor sits at the fixed point, so the ceiling leaves the grants
-// alone. The settings change at a commit, then the range is made empty, and
-// the last part runs disabled.
+// λ is the climber's price of a watt. In fixed mode it stays at LAMBDA_MIN
+// under a limit at half the power, follows a committed LAMBDA_MIN, and takes
+// LAMBDA_MIN even when the range is empty.
 task automatic pwr_expect_lambda(input int expected, input string when);
   logic [31:0] value;
   apb_read_ok(ADDR_LAMBDA, value);
@@ -1148,12 +1150,9 @@ task automatic pwr_wait_epoch();
   wait_cycles(8);
 endtask
 
-task automatic test_lambda_commit_uses_old_settings();
+task automatic test_lambda_idle_floor();
   power_config settings;
-  power_config changed;
   power_config empty;
-  power_config disabled;
-  int          with_new;
 
   pwr_setup("dv/tests/cases/pwr_steady.scn");
   pwr_wait_us(200);
@@ -1163,157 +1162,149 @@ task automatic test_lambda_commit_uses_old_settings();
   settings.guard[0]     = 0;
   settings.ceil_floor   = PWR_FIXED_CODE;
   settings.lambda_shift = 2;
+  settings.lambda_min   = 'h0040;
+  settings.lambda_max   = 'h2000;
   pwr_commit(settings);
   pwr_wait_us(4 * PWR_EPOCH_US);
-  if (pwr_model.lambda == 0) begin
-    error("lambda did not move under a limit at half the power");
-  end
+  pwr_expect_lambda('h0040, "fixed mode over the limit");
 
-  // New shift and a tighter maximum, made at one epoch tick
-  changed              = settings.copy();
-  changed.lambda_shift = 8;
-  changed.lambda_max   = pwr_model.lambda + 1000;
-  pwr_write_limits(changed);
-  pwr_model.stage(changed);
-  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
-  do @(posedge clk); while (pwr_model.commit_waiting);
-  with_new = power_model::lambda_next(pwr_model.lambda_base, pwr_model.lambda_error,
-                                      changed.lambda_shift, changed.lambda_min,
-                                      changed.lambda_max);
-  if (with_new == pwr_model.lambda) begin
-    error("old and new lambda settings give the same update at the commit");
-  end
-  wait_cycles(8);
-  if (int'(u_dut.limit_bus.lambda) != pwr_model.lambda) begin
-    error($sformatf("lambda %0d at the commit's tick, %0d from the old settings, %0d from the new",
-                    u_dut.limit_bus.lambda, pwr_model.lambda, with_new));
-  end
-  pwr_expect_lambda(pwr_model.lambda, "commit's tick");
-  pwr_wait_epoch();
-  pwr_expect_lambda(pwr_model.lambda, "first tick under the new settings");
-
-  // Empty range
-  empty            = changed.copy();
+  empty            = settings.copy();
   empty.lambda_min = 'h4000;
   empty.lambda_max = 'h2000;
   pwr_commit(empty);
   pwr_wait_epoch();
-  pwr_expect_lambda('h2000, "empty range");
-  pwr_wait_epoch();
-  pwr_expect_lambda('h2000, "empty range, second tick");
+  pwr_expect_lambda('h4000, "empty range while idle");
 
-  // Disabled, lambda at the present minimum
   apb_write_ok(ADDR_CTRL, 32'h0);
   pwr_model.set_enabled(1'b0);
   pwr_running = 1'b0;
   pwr_wait_us(3);
-  pwr_expect_lambda('h4000, "disabled");
-  disabled            = empty.copy();
-  disabled.lambda_min = 'h0123;
-  pwr_commit(disabled);
+  settings.lambda_min = 'h0123;
+  pwr_commit(settings);
   wait_cycles(8);
   pwr_expect_lambda('h0123, "minimum committed while disabled");
-  pwr_wait_epoch();
-  pwr_expect_lambda('h0123, "epoch tick while disabled");
   pwr_wait_us(20);
   pwr_finish_checks(300);
 endtask
 
-// λ while the climber's budget cuts step-ups. Every limit sits far above the
-// power, so without the flag λ stays at its minimum. The flag is driven over
-// whole epochs, in the tick cycle alone and in the cycle after a tick alone.
-// The model has no term for the flag, so each expected λ is formed here from
-// the model's window error and written back into the model.
-bit pwr_budget_cut;
+// λ at the climber's price strobe. The climber's links to the limiter are
+// forced: strobes with random asks and headroom, some of which drive λ into
+// either clamp, one strobe with the running flag dropped two cycles later,
+// and an empty range. The model reads the forced links like the real ones.
+bit                  pwr_price_running;
+bit                  pwr_price_valid;
+logic [PWR_W+1:0]    pwr_price_asks;
+logic signed [PWR_W+2:0] pwr_price_room;
 
-initial pwr_budget_cut = 1'b0;
+initial begin
+  pwr_price_running = 1'b0;
+  pwr_price_valid   = 1'b0;
+  pwr_price_asks    = '0;
+  pwr_price_room    = '0;
+end
 
-// The flag moves on the falling edge of the present cycle, half a cycle clear
-// of the edge at which the limiter samples it
-task automatic pwr_budget_set(input bit value);
+// The links move on falling edges, half a cycle clear of the edge at which
+// the limiter samples them, and the caller stays on rising edges
+task automatic pwr_price_strobe(input int asks_value, input int room_value);
   fork
     begin
       @(negedge clk);
-      pwr_budget_cut = value;
+      pwr_price_asks  = (PWR_W + 2)'(asks_value);
+      pwr_price_room  = (PWR_W + 3)'(room_value);
+      pwr_price_valid = 1'b1;
+      @(negedge clk);
+      pwr_price_valid = 1'b0;
     end
   join_none
+  repeat (2) @(posedge clk);
 endtask
 
-task automatic test_lambda_budget_cut();
+task automatic pwr_price_run(input bit value);
+  fork
+    begin
+      @(negedge clk);
+      pwr_price_running = value;
+    end
+  join_none
+  @(posedge clk);
+endtask
+
+task automatic test_lambda_price_strobe();
   power_config settings;
-  int          period;
-  int          mode;
-  bit          sampled;
-  int          guard;
-  longint      error_value;
+  int          at_max;
+  int          at_min;
   int          expected;
-  int          rises;
+  int          lambda_before;
 
   pwr_setup("dv/tests/cases/pwr_steady.scn");
   pwr_wait_us(200);
 
-  settings = pwr_cfg.copy();
-  for (int w = 0; w < NUM_WINDOWS; w++) begin
-    settings.limit[w] = 2 * pwr_model.total_pwr;
-    settings.guard[w] = 512 + 256 * w;
-  end
-  settings.lambda_shift = 1;
+  settings              = pwr_cfg.copy();
+  settings.lambda_shift = 3;
   settings.lambda_min   = 'h0010;
-  settings.lambda_max   = 'h2000;
+  settings.lambda_max   = 'h0800;
   pwr_commit(settings);
   pwr_wait_epoch();
-  pwr_expect_lambda('h0010, "limits far above the power");
 
-  force u_dut.climb_bus.budget_cut = pwr_budget_cut;
-  period = int'(PWR_EPOCH_US * CYCLES_PER_US);
-  rises  = 0;
-  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  force u_dut.climb_bus.running     = pwr_price_running;
+  force u_dut.climb_bus.price_valid = pwr_price_valid;
+  force u_dut.climb_bus.asks        = pwr_price_asks;
+  force u_dut.climb_bus.room        = pwr_price_room;
+  pwr_price_run(1'b1);
+  wait_cycles(4);
+  pwr_expect_lambda('h0010, "floor on entering a climbing mode");
 
-  // Each pass starts in the cycle after a tick, drives the flag for the next
-  // tick and checks the update of the tick just passed
-  sampled = 1'b0;
-  for (int k = 0; k <= 24; k++) begin
-    mode = (k >= 24) ? 0 : (k < 4) ? 1 : (k < 8) ? 0 : $urandom_range(3);
-    pwr_budget_set((mode == 1) || (mode == 3));
-    @(posedge clk);
-    if (mode == 3) pwr_budget_set(1'b0);
-
-    // The model has taken the tick by the second cycle after it
-    @(posedge clk);
-    if (k > 0) begin
-      guard       = pwr_model.cfg.guard[pwr_model.tightest];
-      error_value = pwr_model.lambda_error;
-      if (sampled && error_value < longint'(guard)) error_value = longint'(guard);
-      expected = power_model::lambda_next(pwr_model.lambda_base, error_value,
-                                          pwr_model.cfg.lambda_shift, pwr_model.cfg.lambda_min,
-                                          pwr_model.cfg.lambda_max);
-      pwr_model.lambda = expected;
-      if (expected > pwr_model.lambda_base) rises++;
-      wait_cycles(4);
-      if (int'(u_dut.limit_bus.lambda) != expected) begin
-        error($sformatf("tick %0d, flag sampled %0b: lambda 0x%04h, expected 0x%04h", k, sampled,
-                        u_dut.limit_bus.lambda, expected));
-      end
-      repeat (period - 7) @(posedge clk);
-    end else begin
-      repeat (period - 3) @(posedge clk);
+  at_max = 0;
+  at_min = 0;
+  for (int k = 0; k < 40; k++) begin
+    int asks_value;
+    int room_value;
+    asks_value = (k % 7 == 0) ? 0 : $urandom_range(4000);
+    room_value = $signed($urandom_range(6000)) - 2000;
+    if (k == 20) asks_value = (1 << (PWR_W + 2)) - 1;
+    if (k == 21) room_value = (1 << (PWR_W + 2)) - 1;
+    lambda_before = pwr_model.lambda;
+    expected = power_model::lambda_next(lambda_before, longint'(asks_value) - longint'(room_value),
+                                        settings.lambda_shift, settings.lambda_min,
+                                        settings.lambda_max);
+    pwr_price_strobe(asks_value, room_value);
+    wait_cycles(6);
+    if (int'(u_dut.limit_bus.lambda) != expected) begin
+      error($sformatf("strobe %0d, asks %0d headroom %0d: lambda %0d, expected %0d", k,
+                      asks_value, room_value, u_dut.limit_bus.lambda, expected));
     end
-    if (k == 24) break;
-
-    // Now at the start of the tick cycle
-    // A pulse in the tick cycle alone is cleared by the next pass
-    if (mode == 2) pwr_budget_set(1'b1);
-    @(posedge clk);
-    if (u_dut.tick_bus.epoch_tick !== 1'b1) error("epoch tick not where expected");
-    sampled = (mode == 1) || (mode == 2);
+    if (expected == settings.lambda_max) at_max++;
+    if (expected == settings.lambda_min) at_min++;
+    wait_cycles($urandom_range(30, 5));
   end
+  note($sformatf("lambda at the upper clamp after %0d strobes, at the floor after %0d", at_max,
+                 at_min));
+  if (at_max == 0 || at_min == 0) error("lambda reached neither clamp");
 
-  pwr_budget_set(1'b0);
-  @(posedge clk);
-  release u_dut.climb_bus.budget_cut;
-  note($sformatf("lambda rose at %0d of 24 ticks", rises));
-  if (rises < 4) error("lambda did not rise under the budget flag");
-  pwr_finish_checks(400);
+  // The running flag drops while a strobe is in the pipeline
+  pwr_price_strobe(3000, -3000);
+  pwr_price_run(1'b0);
+  wait_cycles(6);
+  pwr_expect_lambda('h0010, "climber stopped behind a strobe");
+  if (int'(u_dut.limit_bus.lambda) != settings.lambda_min) error("strobe not dropped at a stop");
+
+  // Empty range while running collapses onto LAMBDA_MAX
+  pwr_price_run(1'b1);
+  settings.lambda_min = 'h0900;
+  pwr_commit(settings);
+  wait_cycles(4);
+  pwr_price_strobe(0, 0);
+  wait_cycles(6);
+  pwr_expect_lambda('h0800, "empty range at a strobe");
+
+  pwr_price_run(1'b0);
+  wait_cycles(4);
+  pwr_wait_us(40);
+  release u_dut.climb_bus.running;
+  release u_dut.climb_bus.price_valid;
+  release u_dut.climb_bus.asks;
+  release u_dut.climb_bus.room;
+  pwr_finish_checks(300);
 endtask
 
 // Drives an overcurrent pin high from the middle of cycle 0 and reads one
@@ -1809,8 +1800,8 @@ task automatic run_power_test(input string name, output bit found);
     "limiter_enable_fraction":       test_limiter_enable_fraction();
     "ceiling_start_release":         test_ceiling_start_release();
     "limit_overshoot_cleared_on_disable": test_limit_overshoot_cleared_on_disable();
-    "lambda_commit_uses_old_settings": test_lambda_commit_uses_old_settings();
-    "lambda_budget_cut":               test_lambda_budget_cut();
+    "lambda_idle_floor":               test_lambda_idle_floor();
+    "lambda_price_strobe":             test_lambda_price_strobe();
     "oc_irq_timing":                 test_oc_irq_timing();
     "cycles_per_us_floor":           test_cycles_per_us_floor();
     "window_restart_on_commit":      test_window_restart_on_commit();

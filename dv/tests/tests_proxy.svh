@@ -302,7 +302,10 @@ always @(posedge clk) begin
       i_code[r] = int'(rail_i[r]);
     end
     prx_pwr.highest_held = pwr_highest_held();
-    prx_pwr.budget_cut   = (u_dut.climb_bus.budget_cut === 1'b1);
+    prx_pwr.climbing     = (u_dut.climb_bus.running === 1'b1);
+    prx_pwr.price_valid  = (u_dut.climb_bus.price_valid === 1'b1);
+    prx_pwr.price_asks   = int'(u_dut.climb_bus.asks);
+    prx_pwr.price_room   = int'($signed(u_dut.climb_bus.room));
     prx_pwr.clock(inputs.us_tick, inputs.epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (inputs.pwr_valid) begin
       prx_pwr.highest_grant = prx_highest_grant();

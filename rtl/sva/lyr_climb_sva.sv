@@ -5,11 +5,11 @@
 module lyr_climb_sva
   import lyr_pkg::*;
 #(
-    parameter int unsigned TOP_GROUPS    = 23,
+    parameter int unsigned TOP_GROUPS    = 24,
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 3,
-    parameter int unsigned BUDGET_GROUPS = 38,
+    parameter int unsigned BUDGET_GROUPS = 40,
     parameter int unsigned PAIR_GROUPS   = 7
 ) (
     input logic                           clk,
@@ -66,11 +66,12 @@ module lyr_climb_sva
 
   // verilog_format: off
   // run, pair open, commit, skipped, µs count, settle, rail flag, rail code,
-  // LFSR, codes, requests 0 to 7, status, pairs, discards, interrupt, event
+  // LFSR, codes, requests 0 to 7, status, pairs, discards, interrupt, event,
+  // price strobe
   localparam int unsigned TOP_W[TOP_GROUPS] = '{
       1, 1, 1, NUM_CLUSTERS, 11, 3, 1, VCODE_W, 16, NUM_CLUSTERS * (1 + 2 * FCODE_W),
       FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W, FCODE_W,
-      NUM_CLUSTERS + 1, COUNT_W, COUNT_W, 1, W_EVENT
+      NUM_CLUSTERS + 1, COUNT_W, COUNT_W, 1, W_EVENT, 1
   };
 
   // take, seen, sample, add flag, low sums, high sums, carry, carry flag,
@@ -97,11 +98,12 @@ module lyr_climb_sva
   // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
   // level target, rise flag, level top, level sum, level entry, level left,
   // level rest, rest product, chosen level, spread sums, spread, spread times
-  // δ, level decode, gain signs, level select
+  // δ, level decode, gain signs, level select, full-step cost, asks and
+  // headroom for λ
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 4, 43
+      8, 4, 43, 28, 2 * PWR_W + 5
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -126,7 +128,7 @@ module lyr_climb_sva
       0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
-      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 19, 24,
+      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 18, 24,
       FCODE_W, 1
   };
   // verilog_format: on
@@ -410,6 +412,7 @@ bind lyr_climb lyr_climb_sva u_sva (
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
     .top_en({
+      en_price_valid,
       en_event,
       en_irq,
       en_discards,
@@ -450,6 +453,8 @@ bind lyr_climb lyr_climb_sva u_sva (
     }),
     .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
     .budget_en({
+      u_budget.en_price,
+      u_budget.u_level.en_full_sum,
       u_budget.u_level.en_level_select,
       u_budget.en_gain_sign,
       u_budget.u_level.en_decode,

@@ -9,7 +9,6 @@ module lyr_limit_sva
     input logic                           rst_n,
     input logic                           enable,
     input logic                           commit,
-    input logic                           epoch_tick,
     input logic                           pwr_valid,
     input logic    [            3:0]      phase,
     input fcode_t                         ceil_floor,
@@ -28,7 +27,10 @@ module lyr_limit_sva
     input logic    [NUM_WINDOWS-1:0][9:0] sample_count,
     input logic                           restart,
     input fcode_t                         held_max,
-    input logic                           budget_cut,
+    input logic                           climbing,
+    input logic                           price_valid,
+    input logic        [       PWR_W+1:0] asks,
+    input logic signed [       PWR_W+2:0] room,
 
     // Register group enables
     input logic                 en_proxy,
@@ -285,7 +287,7 @@ module lyr_limit_sva
   ))) |-> (lambda == lambda_min))
   else $error("lambda %0d while disabled, LAMBDA_MIN %0d", lambda, lambda_min);
 
-  // Lambda range of the last epoch tick
+  // Lambda range of the last price strobe
   lambda_t tick_min;
   lambda_t tick_max;
 
@@ -293,11 +295,21 @@ module lyr_limit_sva
     if (!rst_n) begin
       tick_min <= '0;
       tick_max <= '0;
-    end else if (epoch_tick) begin
+    end else if (price_valid) begin
       tick_min <= lambda_min;
       tick_max <= lambda_max;
     end
   end
+
+  a_idle_lambda :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
+      !climbing
+  ) && (lambda_min == $past(
+      lambda_min
+  ))) |-> (lambda == lambda_min))
+  else $error("lambda %0d while the climber is idle, LAMBDA_MIN %0d", lambda, lambda_min);
 
   a_lambda_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -323,26 +335,27 @@ module lyr_limit_sva
     $rose(ceil_active) |-> ((ceiling < $past(held_max)) || (ceiling == ceil_floor)))
   else $error("ceiling started at %0d, highest held code %0d", ceiling, $past(held_max));
 
-  // λ never falls at a tick that found the budget cutting step-ups, unless
-  // the clamp pulls it down to LAMBDA_MAX
-  logic    budget_at_tick;
-  lambda_t lambda_at_tick;
+  // λ never falls at a strobe whose asks exceed the headroom, unless the
+  // clamp pulls it down to LAMBDA_MAX
+  logic    short_at_strobe;
+  lambda_t lambda_at_strobe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      budget_at_tick <= 1'b0;
-      lambda_at_tick <= '0;
-    end else if (epoch_tick) begin
-      budget_at_tick <= budget_cut && enable;
-      lambda_at_tick <= lambda;
+      short_at_strobe  <= 1'b0;
+      lambda_at_strobe <= '0;
+    end else if (price_valid) begin
+      short_at_strobe  <= climbing && enable && ($signed({2'b00, asks}) > $signed({room[PWR_W+2], room}));
+      lambda_at_strobe <= lambda;
     end
   end
 
-  a_lambda_rises_on_budget :
+  a_lambda_rises_when_short :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (lambda_valid && budget_at_tick && (tick_min <= tick_max) && (lambda_at_tick <= tick_max))
-    |-> (lambda >= lambda_at_tick))
-  else $error("lambda fell from %0d to %0d with the budget cutting", lambda_at_tick, lambda);
+    (lambda_valid && short_at_strobe && (tick_min <= tick_max) && (lambda_at_strobe <= tick_max))
+    |-> (lambda >= lambda_at_strobe))
+  else $error("lambda fell from %0d to %0d with the asks over the headroom", lambda_at_strobe,
+              lambda);
 
   // Ticks are at least 20 cycles apart, so no power finds the sequence busy
   a_power_when_idle :
@@ -373,8 +386,8 @@ module lyr_limit_sva
   c_commit_restart :
   cover property (@(posedge clk) disable iff (!rst_n) commit && (sample_count != '0));
 
-  c_lambda_budget :
-  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && budget_at_tick);
+  c_lambda_short :
+  cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && short_at_strobe);
 
   c_slow_window :
   cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
@@ -386,7 +399,6 @@ bind lyr_limit lyr_limit_sva u_sva (
     .rst_n          (rst_n),
     .enable         (cfg.enable),
     .commit         (cfg.commit),
-    .epoch_tick     (tick.epoch_tick),
     .pwr_valid      (telem.pwr_valid),
     .phase          (phase_q),
     .ceil_floor     (cfg.limit_cfg.ceil_floor),
@@ -405,7 +417,10 @@ bind lyr_limit lyr_limit_sva u_sva (
     .sample_count   (sample_count_q),
     .restart        (restart_q),
     .held_max       (held_max_q),
-    .budget_cut     (climb.budget_cut),
+    .climbing       (climb.running),
+    .price_valid    (climb.price_valid),
+    .asks           (climb.asks),
+    .room           (climb.room),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),

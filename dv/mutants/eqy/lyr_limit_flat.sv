@@ -31,7 +31,10 @@ module lyr_limit_flat
 
     // Sequencer and climber
     input fcode_t [NUM_CLUSTERS-1:0] fcode_held,
-    input logic                      budget_cut,
+    input logic                      climbing,
+    input logic                      price_valid,
+    input logic        [PWR_W+1:0]   asks,
+    input logic signed [PWR_W+2:0]   room,
 
     // Limiter outputs
     output fcode_t                        ceiling,
@@ -75,7 +78,10 @@ module lyr_limit_flat
   assign proxy_bus.rail_est       = rail_est;
   assign grant_bus.grant_max      = grant_max;
   assign dvfs_bus.fcode_held      = fcode_held;
-  assign climb_bus.budget_cut     = budget_cut;
+  assign climb_bus.running        = climbing;
+  assign climb_bus.price_valid    = price_valid;
+  assign climb_bus.asks           = asks;
+  assign climb_bus.room           = room;
 
   lyr_limit u_limit (
       .clk   (clk),

@@ -484,6 +484,12 @@ module tb_climb;
     compare("pair active", climb_bus.pair_active, model.pair_active);
     compare("parked mask", climb_bus.parked, model.parked);
     compare("budget cut", climb_bus.budget_cut, model.budget_cut);
+    compare("running", climb_bus.running, model.running);
+    compare("price valid", climb_bus.price_valid, model.price_valid);
+    if (model.price_valid) begin
+      compare("asks", climb_bus.asks, model.asks);
+      compare("headroom to λ", $signed(climb_bus.room), model.room);
+    end
     compare("estimate request", proxy_bus.est_req, model.est_req);
     if (model.est_req && proxy_bus.est_req) begin
       compare("estimate code 0", proxy_bus.est_vcode[0], model.est_vcode[0]);
@@ -944,7 +950,9 @@ module tb_climb;
     climb.step_max = 4'd1;
     commit(climb, cfg_bus.arb_cfg);
     lambda_value = 600;
+    est_stretch  = 3;
     wait_pairs(10);
+    est_stretch  = 1;
     lambda_value = 2500;
     wait_pairs(8);
     lambda_value = 20;
@@ -1128,7 +1136,6 @@ module tb_climb;
   // refused up and kept down
   task automatic test_cross_edge();
     cfg_climb_t climb;
-    int         unused;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
     ceiling_value = 90;
     start(MODE_CLIMB);
@@ -1140,7 +1147,6 @@ module tb_climb;
     set_settle(20, 19);
     lambda_value = 256;
     est_on_edge  = 1'b1;
-    unused       = 0;
     wait_pairs(1);
     ceiling_value = 255;
     for (int n = 0; n < 6; n++) begin
@@ -1151,8 +1157,8 @@ module tb_climb;
     end
 
     // Clusters 0 to 3 held at the top of an entry by FMAX, clusters 4 to 7
-    // climbing below the entry under it with their steps cut by the budget,
-    // so that a crossing down of the top four is tested each pair
+    // in the entry below. The top four then turn memory-bound, so each steps
+    // down by its own verdict and the crossing down of the top entry is tested.
     for (int n = 0; n < 3; n++) begin
       cfg_arb_t   arb;
       cfg_climb_t climb;
@@ -1164,8 +1170,8 @@ module tb_climb;
       commit(climb, arb);
       reset_unit();
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        arb.fmax[c]    = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
-        therm_value[c] = (c < 4) ? 255 : 70;
+        arb.fmax[c] = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
+        set_cluster(c, 8, 1_000_000, 10 + c);
       end
       staged_limit = default_limit();
       commit(climb, arb);
@@ -1173,34 +1179,18 @@ module tb_climb;
       arb.mode    = MODE_CLIMB;
       est_on_edge = 1'b0;
       commit(climb, arb);
-      wait_pairs(6);
-      staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit_near(400))}};
-      staged_limit.guard = '0;
-      commit(climb, arb);
-      for (int c = 0; c < NUM_CLUSTERS; c++) therm_value[c] = 255;
-      for (int k = 0; k < 8 && !model.budget_cut; k++) wait_pairs(1);
-
-      // The lower four turn memory-bound and stop stepping up while the
-      // budget flag is still set, so the saving has no use and no crossing
-      // down is tested, however large the saving
-      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 200, 10 + c);
-      est_stretch = 6;
-      wait_pairs(2);
-      est_stretch = 1;
-      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
-      est_on_edge = 1'b1;
       wait_pairs(8);
-      unused += model.unused_savings;
+      for (int c = 0; c < 4; c++) set_cluster(c, 8, 200, 10 + c);
+      est_on_edge = 1'b1;
+      wait_pairs(6);
+      est_on_edge = 1'b0;
     end
-    est_on_edge = 1'b0;
-    note($sformatf("%0d crossings down not tested for want of a use", unused));
     note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
                    edge_answers[1][0], edge_answers[1][1], edge_answers[0][0],
                    edge_answers[0][1]));
     expect_count("crossings up on the edge", edge_answers[1][1], 1);
     expect_count("crossings up tied", edge_answers[1][0], 1);
     expect_count("crossings down one past the edge", edge_answers[0][1], 1);
-    expect_count("crossings down not tested for want of a use", unused, 1);
     expect_count("crossings down tied", edge_answers[0][0], 1);
   endtask
 
