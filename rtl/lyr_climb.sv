@@ -229,6 +229,7 @@ module lyr_climb
   work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum;
   logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum;
   logic      [1:0][      PSUM_W-1:0]             total_sum;
+  logic      [1:0][ CLIMB_ISUM_W-1:0]             current_sum;
   count_t    [1:0]                               samples;
   logic                                          pair_ok;
 
@@ -246,10 +247,12 @@ module lyr_climb
       .work_count    (work_count),
       .rail_est_valid(proxy.rail_est_valid),
       .total_pwr     (limit.total_pwr),
+      .current       (telem.i_med[RAIL_COMPUTE]),
       .cluster_pwr   (proxy.cluster_pwr),
       .work_sum      (work_sum),
       .pwr_sum       (pwr_sum),
       .total_sum     (total_sum),
+      .current_sum   (current_sum),
       .samples       (samples)
   );
 
@@ -473,6 +476,12 @@ module lyr_climb
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
+      .current_sum     (current_sum),
+      .voltage_now     (telem.v_med[RAIL_COMPUTE]),
+      .current_now     (telem.i_med[RAIL_COMPUTE]),
+      .current_stale   (telem.stale[RAIL_COMPUTE]),
+      .current_limit   (cfg.limit_cfg.ilimit),
+      .compute_gain    (cfg.telem_cfg.gain[RAIL_COMPUTE]),
       .sign_next       (lfsr_next[NUM_CLUSTERS-1:0]),
       .est_req         (proxy.est_req),
       .est_vcode       (proxy.est_vcode),

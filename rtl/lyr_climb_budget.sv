@@ -51,6 +51,12 @@ module lyr_climb_budget
     // Pair sums
     input count_t                                samples,
     input logic   [             1:0][PSUM_W-1:0] total_sum,
+    input logic   [1:0][CLIMB_ISUM_W-1:0]        current_sum,
+    input sample_t                               voltage_now,
+    input sample_t                               current_now,
+    input logic                                  current_stale,
+    input sample_t                               current_limit,
+    input logic   [         GAIN_W-1:0]          compute_gain,
     input logic   [NUM_CLUSTERS-1:0]             sign_next,
 
     // Rail estimates
@@ -490,7 +496,7 @@ module lyr_climb_budget
   assign en_allowed   = at_post(post_q, post_count_q, 5);
   assign en_latest    = at_post(post_q, post_count_q, 6);
   assign en_weight    = at_post(post_q, post_count_q, 7);
-  assign en_head      = at_post(post_q, post_count_q, 8);
+  assign en_head      = at_post(post_q, post_count_q, 8) || en_current_min;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -552,9 +558,122 @@ module lyr_climb_budget
     if (!rst_n) begin
       headroom_q    <= '0;
       weight_band_q <= '0;
+    end else if (en_current_min) begin
+      if (current_binds) begin
+        headroom_q <= head_t'({1'b0, current_term_q});
+      end
     end else if (en_head) begin
       headroom_q    <= head_t'({1'b0, allowed_q}) - head_t'({1'b0, present_pwr_q});
       weight_band_q <= {1'b0, rail_weight_q} + (PSUM_W + 1)'(cfg_dead_band);
+    end
+  end
+
+  // ==========================================================================
+  // Current term of the headroom: slots 6 to 22
+  // ==========================================================================
+  // The compute current limit less the present current, both times n, in the
+  // power unit at the present compute voltage, as the telemetry forms a rail
+  // power. Stale telemetry holds old samples, so the term is left out then.
+  localparam int unsigned IN_W = SAMPLE_W + COUNT_W;
+
+  sample_t              voltage_q;
+  sample_t              current_q;
+  sample_t              limit_current_q;
+  logic [GAIN_W-1:0]    gain_q;
+  logic                 stale_q;
+  logic [     IN_W-1:0] limit_n_q;
+  logic [     IN_W-1:0] latest_n_q;
+  logic [         15:0] current_room_q;
+  logic [         15:0] volt_room_q;
+  logic [         15:0] current_term_q;
+  logic [       IN_W:0] pair_total;
+  logic [     IN_W-1:0] current_pair;
+  logic [     IN_W-1:0] current_present;
+  logic [   PROD_W-1:0] volt_room;
+  logic [         15:0] term_shifted;
+  logic                 current_binds;
+  logic                 en_current_in;
+  logic                 en_limit_n;
+  logic                 en_latest_n;
+  logic                 en_current_room;
+  logic                 en_volt_room;
+  logic                 en_current_term;
+  logic                 en_current_min;
+
+  assign en_current_in   = en_limits;
+  assign en_limit_n      = at_post(post_q, post_count_q, 8);
+  assign en_latest_n     = at_post(post_q, post_count_q, 9);
+  assign en_current_room = at_post(post_q, post_count_q, 10);
+  assign en_volt_room    = at_post(post_q, post_count_q, 18);
+  assign en_current_term = at_post(post_q, post_count_q, 21);
+  assign en_current_min  = at_post(post_q, post_count_q, 22);
+
+  assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
+  assign current_pair    = IN_W'(pair_total >> 1);
+  assign current_present = (current_pair > latest_n_q) ? current_pair : latest_n_q;
+  assign volt_room       = product >> 8;
+  assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
+  assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      voltage_q       <= '0;
+      current_q       <= '0;
+      limit_current_q <= '0;
+      gain_q          <= '0;
+      stale_q         <= 1'b0;
+    end else if (en_current_in) begin
+      voltage_q       <= voltage_now;
+      current_q       <= current_now;
+      limit_current_q <= current_limit;
+      gain_q          <= compute_gain;
+      stale_q         <= current_stale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_n_q <= '0;
+    end else if (en_limit_n) begin
+      limit_n_q <= IN_W'(product);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latest_n_q <= '0;
+    end else if (en_latest_n) begin
+      latest_n_q <= IN_W'(product);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_room_q <= '0;
+    end else if (en_current_room) begin
+      if (limit_n_q <= current_present) begin
+        current_room_q <= '0;
+      end else if ((limit_n_q - current_present) > IN_W'(SAT16)) begin
+        current_room_q <= SAT16;
+      end else begin
+        current_room_q <= 16'(limit_n_q - current_present);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      volt_room_q <= '0;
+    end else if (en_volt_room) begin
+      volt_room_q <= (volt_room > PROD_W'(SAT16)) ? SAT16 : volt_room[15:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_term_q <= '0;
+    end else if (en_current_term) begin
+      current_term_q <= term_shifted;
     end
   end
 
@@ -848,6 +967,22 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = lambda;
       mul_y  = rail_cost_q;
+    end else if (at_post(post_q, post_count_q, 6)) begin
+      mul_en = 1'b1;
+      mul_x  = MUL_W'(limit_current_q);
+      mul_y  = samples;
+    end else if (at_post(post_q, post_count_q, 7)) begin
+      mul_en = 1'b1;
+      mul_x  = MUL_W'(current_q);
+      mul_y  = samples;
+    end else if (at_post(post_q, post_count_q, 16)) begin
+      mul_en = 1'b1;
+      mul_x  = current_room_q;
+      mul_y  = MUL_W'(voltage_q);
+    end else if (at_post(post_q, post_count_q, 19)) begin
+      mul_en = 1'b1;
+      mul_x  = volt_room_q;
+      mul_y  = MUL_W'(gain_q);
     end else if (gain_sel) begin
       mul_en = 1'b1;
       mul_x  = gain[gain_cluster][GRAD_W-1] ? 16'(-gain[gain_cluster]) : gain[gain_cluster];

@@ -4,6 +4,7 @@
 
 module lyr_climb_meas
   import lyr_pkg::*;
+  import lyr_climb_pkg::*;
 #(
     parameter int unsigned PSUM_W = 32
 ) (
@@ -22,12 +23,14 @@ module lyr_climb_meas
     input logic [NUM_CLUSTERS-1:0][WORK_W-1:0] work_count,
     input logic                                rail_est_valid,
     input pwr_t                                total_pwr,
+    input sample_t                             current,
     input pwr_t [NUM_CLUSTERS-1:0]             cluster_pwr,
 
     // Sums of the + half (0) and the - half (1)
     output work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum,
     output logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum,
     output logic      [1:0][      PSUM_W-1:0]             total_sum,
+    output logic      [1:0][ CLIMB_ISUM_W-1:0]             current_sum,
     output count_t    [1:0]                               samples
 );
 
@@ -197,6 +200,7 @@ module lyr_climb_meas
   logic                    pwr_half_q;
   pwr_t [NUM_CLUSTERS-1:0] pwr_q;
   pwr_t                    total_q;
+  sample_t                 current_q;
   logic                    pwr_take;
 
   assign pwr_take    = rail_est_valid && window && run;
@@ -215,16 +219,19 @@ module lyr_climb_meas
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pwr_q   <= '0;
-      total_q <= '0;
+      pwr_q     <= '0;
+      total_q   <= '0;
+      current_q <= '0;
     end else if (en_pwr) begin
-      pwr_q   <= cluster_pwr;
-      total_q <= total_pwr;
+      pwr_q     <= cluster_pwr;
+      total_q   <= total_pwr;
+      current_q <= current;
     end
   end
 
   logic   [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum_q;
   logic   [1:0][      PSUM_W-1:0]             total_sum_q;
+  logic   [1:0][CLIMB_ISUM_W-1:0]             current_sum_q;
   count_t [1:0]                               samples_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_pwr_half
@@ -232,14 +239,16 @@ module lyr_climb_meas
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pwr_sum_q[h]   <= '0;
-        total_sum_q[h] <= '0;
-        samples_q[h]   <= '0;
+        pwr_sum_q[h]     <= '0;
+        total_sum_q[h]   <= '0;
+        current_sum_q[h] <= '0;
+        samples_q[h]     <= '0;
       end else if (en_pwr_sum[h]) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           pwr_sum_q[h][c] <= open ? '0 : pwr_sum_q[h][c] + PSUM_W'(pwr_q[c]);
         end
-        total_sum_q[h] <= open ? '0 : total_sum_q[h] + PSUM_W'(total_q);
+        total_sum_q[h]   <= open ? '0 : total_sum_q[h] + PSUM_W'(total_q);
+        current_sum_q[h] <= open ? '0 : current_sum_q[h] + CLIMB_ISUM_W'(current_q);
         if (open) begin
           samples_q[h] <= '0;
         end else if (samples_q[h] != '1) begin
@@ -250,7 +259,8 @@ module lyr_climb_meas
   end
 
   assign pwr_sum   = pwr_sum_q;
-  assign total_sum = total_sum_q;
+  assign total_sum   = total_sum_q;
+  assign current_sum = current_sum_q;
   assign samples   = samples_q;
 
 endmodule

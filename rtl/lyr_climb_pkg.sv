@@ -9,6 +9,7 @@ package lyr_climb_pkg;
   localparam int unsigned CLIMB_MOVE_W = FCODE_W + 1;
   localparam int unsigned CLIMB_COST_W = 15;
   localparam int unsigned CLIMB_CALC_W = FCODE_W + 3;
+  localparam int unsigned CLIMB_ISUM_W = SAMPLE_W + COUNT_W;
   // verilog_format: on
 
   typedef logic [CLIMB_MOVE_W-1:0] move_t;

@@ -26,7 +26,7 @@ interface lyr_telem_if;
   modport arb   (input oc_active, oc_ceiling);
   modport proxy (input pwr_valid, rail_pwr, v_med, stale);
   modport droop (input oc_alert);
-  modport climb (input oc_active, oc_ceiling);
+  modport climb (input v_med, i_med, stale, oc_active, oc_ceiling);
   modport log   (input pwr_valid, rail_pwr);
   modport regs  (input rail_pwr, v_med, i_med, stale, oc_alert, oc_active, oc_ceiling);
 

@@ -210,6 +210,13 @@ class climb_inputs;
   bit          est_valid;
   int          est_rail    [2];
 
+  // Compute rail telemetry and the settings of the current term
+  int          v_med;
+  int          i_med;
+  bit          stale;
+  int          ilimit;
+  int          gain;
+
   function new();
     cfg = new();
     for (int c = 0; c < 8; c++) begin
@@ -231,6 +238,11 @@ class climb_inputs;
     est_valid     = 1'b0;
     est_rail[0]   = 0;
     est_rail[1]   = 0;
+    v_med         = 0;
+    i_med         = 0;
+    stale         = 1'b1;
+    ilimit        = 'hFFF;
+    gain          = 0;
   endfunction
 endclass
 
@@ -363,6 +375,7 @@ class climb_model;
   longint   work_sum     [2][8];
   longint   power_sum    [2][8];
   longint   total_sum    [2];
+  longint   current_sum  [2];
   int       sample_count [2];
 
   // Pair-end computation
@@ -391,6 +404,13 @@ class climb_model;
   longint   job_work     [2][8];
   longint   job_power    [2][8];
   longint   job_total_sum[2];
+  longint   job_current_sum[2];
+  int       job_voltage;
+  int       job_current;
+  bit       job_stale;
+  int       job_ilimit;
+  int       job_gain;
+  longint   current_term;
   int       job_count    [2];
   bit [7:0] kept;
   bit [7:0] elastic;
@@ -439,6 +459,7 @@ class climb_model;
   int       budget_cuts;
   int       level_hits   [9];
   int       absent_estimates;
+  int       current_limited;
   bit       trace;
 
   function new();
@@ -522,6 +543,7 @@ class climb_model;
     budget_cuts   = 0;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
+    current_limited  = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -591,6 +613,7 @@ class climb_model;
       power_sum[h][c] = 0;
     end
     total_sum[h]    = 0;
+    current_sum[h]  = 0;
     sample_count[h] = 0;
   endfunction
 
@@ -697,6 +720,7 @@ class climb_model;
         power_sum[half][c] = (power_sum[half][c] + in.cluster_pwr[c]) & 64'hFFFF_FFFF;
       end
       total_sum[half] = (total_sum[half] + in.total_pwr) & 64'hFFFF_FFFF;
+      current_sum[half] = (current_sum[half] + in.i_med) & 64'hFFF_FFFF;
       if (sample_count[half] < 'hFFFF) sample_count[half]++;
     end
 
@@ -761,6 +785,7 @@ class climb_model;
       end
       for (int h = 0; h < 2; h++) begin
         job_total_sum[h] = total_sum[h];
+        job_current_sum[h] = current_sum[h];
         job_count[h]     = sample_count[h];
       end
       in_pair     = 1'b0;
@@ -866,6 +891,11 @@ class climb_model;
     end
     job_least = job_cfg.least_limit();
     job_total = min_int(in.total_pwr, 65535);
+    job_voltage = in.v_med;
+    job_current = in.i_med;
+    job_stale   = in.stale;
+    job_ilimit  = in.ilimit;
+    job_gain    = in.gain;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
@@ -1245,6 +1275,26 @@ class climb_model;
     b_term   = (job_total * n) >> job_cfg.p_shift;
     c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
     headroom = a_term - ((b_term > c_term) ? b_term : c_term);
+
+    // Current term, left out while compute telemetry is stale
+    begin
+      longint limit_n;
+      longint latest_n;
+      longint pair_n;
+      longint room;
+      longint volt_room;
+      limit_n   = longint'(job_ilimit) * n;
+      latest_n  = longint'(job_current) * n;
+      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
+      if (pair_n > latest_n) latest_n = pair_n;
+      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
+      volt_room = min_long(65535, (room * job_voltage) >> 8);
+      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
+      if (!job_stale && current_term < headroom) begin
+        headroom = current_term;
+        current_limited++;
+      end
+    end
 
     // Lowest level that fits
     level = 8;

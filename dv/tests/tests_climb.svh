@@ -193,6 +193,11 @@ function automatic void clb_sample_inputs();
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);
+  clb_in.v_med         = int'(u_dut.telem_bus.v_med[RAIL_COMPUTE]);
+  clb_in.i_med         = int'(u_dut.telem_bus.i_med[RAIL_COMPUTE]);
+  clb_in.stale         = (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1);
+  clb_in.ilimit        = int'(u_dut.cfg_bus.limit_cfg.ilimit);
+  clb_in.gain          = int'(u_dut.cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
 endfunction
 
 // ----------------------------------------------------------------------------

@@ -93,6 +93,9 @@ module tb_climb;
   int          lambda_value;
   int          headroom_value;
   int          i_headroom_value;
+  int          voltage_value;
+  int          current_value;
+  bit          stale_value;
   bit          running_value;
   bit          safe_value;
   cfg_climb_t  staged_climb;
@@ -225,6 +228,9 @@ module tb_climb;
     limit_bus.i_headroom <= (SAMPLE_W+1)'(i_headroom_value);
     telem_bus.oc_active  <= oc_value;
     telem_bus.oc_ceiling <= fcode_t'(oc_code);
+    telem_bus.v_med[RAIL_COMPUTE] <= sample_t'(voltage_value);
+    telem_bus.i_med[RAIL_COMPUTE] <= sample_t'(current_value);
+    telem_bus.stale[RAIL_COMPUTE] <= stale_value;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       therm_bus.ceiling[c] <= fcode_t'(therm_value[c]);
     end
@@ -467,6 +473,11 @@ module tb_climb;
     inputs.oc_active     = telem_bus.oc_active;
     inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
     inputs.lambda        = int'(limit_bus.lambda);
+    inputs.v_med         = int'(telem_bus.v_med[RAIL_COMPUTE]);
+    inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
+    inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
+    inputs.ilimit        = int'(cfg_bus.limit_cfg.ilimit);
+    inputs.gain          = int'(cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
   endfunction
 
   task automatic check_outputs();
@@ -639,6 +650,7 @@ module tb_climb;
     value       = '0;
     value.limit = {NUM_WINDOWS{pwr_t'(60000)}};
     value.guard = {NUM_WINDOWS{16'(600)}};
+    value.ilimit = '1;
     return value;
   endfunction
 
@@ -1357,6 +1369,37 @@ module tb_climb;
     end
   endtask
 
+  // The current term of the headroom. Telemetry turns fresh with the present
+  // current at random distances below ILIMIT, so that the term binds in some
+  // pairs and not in others, turns stale again for a few pairs, and the
+  // current then rises past ILIMIT, where the term is 0 and no step goes up.
+  task automatic test_current_term();
+    cfg_limit_t limit;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(2);
+    ceiling_value = 255;
+    stale_value   = 1'b0;
+    for (int n = 0; n < 24; n++) begin
+      current_value = 3000 + $urandom_range(1000);
+      voltage_value = 2000 + $urandom_range(1000);
+      if (n == 10) stale_value = 1'b1;
+      if (n == 13) stale_value = 1'b0;
+      wait_pairs(1);
+    end
+    limit        = cfg_bus.limit_cfg;
+    limit.ilimit = sample_t'(2000);
+    staged_limit = limit;
+    commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
+    current_value = 2500;
+    wait_pairs(4);
+    note($sformatf("current term bound in %0d computations", model.current_limited));
+    expect_count("computations with the current term binding", model.current_limited, 4);
+    if (model.last_record.cost != 0) error("a step went up with the current over ILIMIT");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1379,6 +1422,7 @@ module tb_climb;
       "climb_unit_sample_edges":   test_sample_edges();
       "climb_unit_guard_commit":   test_guard_commit();
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
+      "climb_unit_current_term":   test_current_term();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1446,6 +1490,9 @@ module tb_climb;
     lambda_value   = 0;
     headroom_value = 1000;
     i_headroom_value = 100;
+    voltage_value  = 2400;
+    current_value  = 1500;
+    stale_value    = 1'b1;
     running_value  = 1'b0;
     safe_value     = 1'b0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -1462,6 +1509,8 @@ module tb_climb;
     cfg_bus.climb_cfg   = default_climb();
     cfg_bus.arb_cfg     = default_arb(MODE_FIXED);
     cfg_bus.limit_cfg   = default_limit();
+    cfg_bus.telem_cfg   = '0;
+    cfg_bus.telem_cfg.gain = {NUM_RAILS{16'h4000}};
     staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
