@@ -149,8 +149,8 @@ that covers the finding.
        budget kept the windows under the guard band.
      - High
      - A cluster steps only when its raw and filtered directions agree, an
-       inelastic cluster steps down toward its knee in both modes, and λ rises
-       while the budget cuts step-ups.
+       inelastic cluster steps down toward its knee in both modes, and λ
+       prices the watts (R17 to R22).
      - ``climb_opt_mixed_lo``, ``climb_opt_mixed_hi``, ``climb_opt_exchange``
        (a poorer cluster gives power to a better one).
    * - R16
@@ -161,6 +161,70 @@ that covers the finding.
      - The pair's entry is taken from the highest of the base codes and the
        held codes of clusters with a clock fault.
      - ``climb_r16_fault_down``, ``climb_clock_fault``.
+   * - R17
+     - Eight equal compute clusters whose optimum lies inside an entry. With
+       every ask refused λ rises toward the clusters' own ratio, but a
+       crossing down that weighs the rail step on every cluster passes near
+       λ = 3.9, so the rail cycles between two entries every 6 to 8 pairs.
+     - High
+     - A crossing down moves the top entry only when every cluster in it
+       steps down by its own verdict and λ prices the saving above the lost
+       throughput. A step-up that the budget cuts, or a held crossing, does
+       not double the step size.
+     - ``climb_r17_inside_entry``, ``climb_unit_cross_edge``.
+   * - R18
+     - The exchange scenario with the current limit binding and the power cap
+       loose. The budget refused nothing on the current, λ sat at its floor,
+       and crossings were taken on any transient current headroom.
+     - High
+     - The headroom is the smaller of a power term and a current term, both
+       from present values. The current term is left out while compute
+       telemetry is stale.
+     - ``climb_r18_current_limit``, ``climb_unit_current_term``.
+   * - R19
+     - After a cap cut from 245 to 196 W the lagging fast window fed λ about
+       215 W·epochs of excess, so step-downs doubled each pair and the bases
+       ended 60 to 126 codes below the new optimum.
+     - High
+     - λ is moved by the climber's asks less its headroom, formed from the
+       present power and current. No window value enters it. The ceiling
+       remains the fast backstop.
+     - ``climb_r19_cap_cut``, ``climb_r19_thermal``,
+       ``climb_cap_step_compute``, ``climb_cap_step_hetero``.
+   * - R20
+     - λ wound up to its clamp in energy-efficiency, thermal-only or fixed
+       mode over the cap, so on a change to cap-and-climb the bases collapsed
+       for 5 to 6 pairs.
+     - Medium
+     - λ follows LAMBDA_MIN while the climber does not run, so it enters
+       every climbing mode at its floor. An energy-efficiency crossing asks
+       nothing.
+     - ``climb_r20_from_effic``, ``climb_r20_from_thermal``,
+       ``climb_r20_from_fixed``, ``lambda_idle_floor``,
+       ``lambda_price_strobe``, ``climb_lambda_clamp``.
+   * - R21
+     - A crossing that can never fit (six clusters parked at an entry top,
+       two poorer ones at code 60 with floor 40) keeps λ at its price and
+       sends the poorer two to their floors for nothing.
+     - Medium
+     - Not built. The rule as written (a taken crossing asks only while the
+       headroom and what the clusters with down verdicts could free cover its
+       smallest cost) was tried on the exchange scenario and lowered it to
+       94.7 % at two of three seeds. There every cluster, the poorer ones
+       included, sits parked at the entry top wanting up, so no cluster has a
+       down verdict, the crossing stops asking, and λ never rises past the
+       poorer clusters' ratio. Counting clusters in their dead band did not
+       help. The freeable power must come from the clusters that λ would
+       turn down first.
+     - ``climb_r21_never_fits`` (known failure).
+   * - R22
+     - A knee floor lowered on an elasticity verdict falls every pair at an
+       unchanged knee, because a pair at the floor always finds elasticity
+       below κ.
+     - Low
+     - Not built. The floor still stays where it was set until a phase
+       change is flagged.
+     - ``climb_r22_falling_knee`` (known failure).
 
 2 Second review
 ===============
@@ -380,3 +444,37 @@ shown with a failing case. The fix is in the specification and the design.
        no increase or compute lowering is decided in the two cycles after
        it.
      - ``table_write_while_stopping``, which fails without the fix.
+
+5 Expectations changed with the price of a watt
+===============================================
+
+The tests below expected more than the specification of the revised climber
+gives. The specification decides, and each test now checks what the model
+predicts pair by pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Test
+     - Former expectation
+     - Reason for the change
+   * - ``climb_unit_cross_edge``
+     - A crossing down is tested while the budget cut a step-up in the last
+       computation, and is not tested when nothing can spend the saving.
+     - The crossing down now needs every cluster of the top entry to step
+       down by its own verdict, so the stimulus turns the top clusters
+       memory-bound to reach the decision's edge.
+   * - ``climb_unit_tied_top``
+     - λ = 2500 refuses a crossing while the clusters still ask up.
+     - A crossing now credits its members with the codes of the entry it
+       opens, so the refusal is reached with a rail change three times the
+       estimate at λ = 600.
+   * - ``climb_crossing_refused``
+     - No pair in the last 8 runs above the optimum's entry.
+     - The first climb meets no price (λ at its floor with headroom to
+       spare) and crosses into entry 24. The rule of R17 keeps the rail there
+       while the top clusters sit in their dead band, which the specification
+       accepts to avoid cycling. The row reaches 98.1 % of the optimum and
+       stays a known failure until the test follows the model.
+

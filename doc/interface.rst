@@ -324,7 +324,7 @@ Offset      Name                 Type  Content
 0x13C       ALPHA2               SH    α of window 2
 0x140       WSHIFT               SH    Update interval exponents
 0x144       ILIMIT               SH    Current limit and guard
-0x148       LAMBDA_CFG           SH    λ integration shift
+0x148       LAMBDA_CFG           SH    Shift of λ's error
 0x14C       LAMBDA_RANGE         SH    λ clamp range
 0x150       CEIL_CFG             SH    Ceiling step and rise settings
 0x154       REG_TMO              SH    Regulator timeout base per rail
@@ -597,7 +597,7 @@ WSHIFT              7:4      SHIFT1                    2         Window 1 update
 WSHIFT              11:8     SHIFT2                    8         Window 2 update exponent
 ILIMIT              11:0     ILIMIT                    FFF       Current limit
 ILIMIT              27:16    IGUARD                    0         Current guard band
-LAMBDA_CFG          3:0      LAMBDA_SHIFT              4         λ integration shift
+LAMBDA_CFG          3:0      LAMBDA_SHIFT              4         Shift of λ's error
 LAMBDA_RANGE        15:0     LAMBDA_MIN                0         λ lower clamp
 LAMBDA_RANGE        31:16    LAMBDA_MAX                FFFF      λ upper clamp
 CEIL_CFG            3:0      STEP_SHIFT                4         Ceiling step shift
@@ -856,31 +856,35 @@ current, snapshotted at the same µs tick as the power, with the same update.
 9.3 Headroom and λ
 ------------------
 
-The headroom is ``h = min over i of (LIMITi − yi)``, a signed 19-bit value.
-The tightest window *t* is the window of that minimum, the lowest index on a
-tie. The current headroom is ``ILIMIT − i_filt``.
+The headroom is ``h = min over i of (LIMITi − yi)``, a signed 19-bit value,
+shown in HEADROOM. The limiter also forms the current headroom ``ILIMIT −
+i_filt``, which no unit reads. Neither enters λ. The climber forms its own
+headroom from present values (section 14.7.1).
 
-While enabled, at each epoch tick the limiter updates
+λ is the climber's price of a watt. It moves only at the climber's price
+strobe, which the climber raises for one cycle *S* after each pair end
+(section 14.7.4) with its asks *A* (unsigned, 20 bits) and its headroom *H*
+(signed, 21 bits), both in budget units. In the strobe cycle the limiter takes
+the error ``e = A − H`` and the settings, and in cycle *S* + 2 it updates
 
-``λ ← clamp(λ + (e >>> LAMBDA_SHIFT), LAMBDA_MIN, LAMBDA_MAX)``
+``λ ← min(max(λ + (e >>> LAMBDA_SHIFT), LAMBDA_MIN), LAMBDA_MAX)``
 
-with an arithmetic (floor) shift and the window values of the last µs before
-the tick. The error term is ``e = yt − (LIMITt − GUARDt)`` while the climber's
-``budget_cut`` is low in the tick cycle. While it is high there, the climber's
-step budget is cutting step-ups at a binding cap, and the term is raised to at
-least the guard band,
+with an arithmetic (floor) shift. λ is seen from *S* + 3. LAMBDA_MAX wins if
+the range is empty. The settings are those active in cycle *S*.
 
-``e = max(yt − (LIMITt − GUARDt), GUARDt)``,
+While the climber does not run (``climb.running`` low, section 14.1) or the
+controller is disabled, λ follows the present LAMBDA_MIN: in every such cycle
+λ takes LAMBDA_MIN at the end of the cycle, and a strobe still in the
+pipeline is dropped. λ therefore enters every climbing mode at its floor and
+never winds up against a plant that nothing climbs (fixed mode, thermal-only
+mode, a safe point). λ is 0 after reset.
 
-so that λ rises by at least GUARDt >>> LAMBDA_SHIFT each epoch, as it would
-with the tightest window at its limit, and faster when the window is higher.
-The clamp to LAMBDA_MIN and LAMBDA_MAX is the same in both cases.
-``budget_cut`` is read only in the tick cycle, so a flag that first reads
-high in the cycle after a tick counts from the next tick. The clamp is
-min(max(sum, LAMBDA_MIN), LAMBDA_MAX), so LAMBDA_MAX wins if the range is
-empty. At a commit's epoch tick the update uses the LAMBDA_SHIFT, LAMBDA_MIN
-and LAMBDA_MAX active before the commit. λ is 0 after reset. While disabled,
-λ follows the present LAMBDA_MIN and ``budget_cut`` is ignored.
+With this rule λ rises while the climber asks for more than its headroom,
+falls by the unused headroom when nothing is asked, and rises when the present
+power is over the budget level with nothing asked. At a binding cap it
+settles at the marginal throughput per watt of the best use still waiting.
+No window value enters λ, because a window lags the power after a cap step
+and would hold λ up long after the ceiling had met the new cap.
 
 9.4 Frequency ceiling
 ---------------------
@@ -949,7 +953,7 @@ Windows 0, 1, 2 (when due)             V + 6, 7, 8
 Current filter                         V + 9
 Headroom and current headroom          V + 12
 Ceiling and its active flag            V + 15
-λ                                      E + 3
+λ                                      S + 3
 =====================================  ==========
 
 Note that the ceiling acts on every window, so a mid or slow limit below the
@@ -2371,7 +2375,6 @@ max(k_min, STEP_MAX)``, a kept cluster with ``d ≠ 0`` updates:
 ==============================================================  ====================
 Condition, first that holds                                     New *k* before clamp
 ==============================================================  ====================
-Cap-and-climb mode, elastic cluster, ``d`` = −1                 k_min
 Energy-efficiency mode, a forced step up                        ``k >> 1``
 *h* is not none and ``d ≠ h`` (a flip)                          ``k >> 1``
 *h* = ``d``                                                     ``2·k``
@@ -2381,10 +2384,11 @@ Energy-efficiency mode, a forced step up                        ``k >> 1``
 A step up is forced when an elastic cluster in energy-efficiency mode had
 not been given +1 by the rule in both evaluations. It counts as a flip, so a
 memory-bound cluster that the verdict sends back above its knee settles there
-instead of doubling its step.
-A cap-rule step down of an elastic cluster does not double, because λ lags
-the window by a pair or more and a doubling descent would overshoot. The new
-*k* is clamped to [k_min, k_max], *h* takes ``d``, and the cluster's move is
+instead of doubling its step. A cap-rule step down doubles like a step up.
+λ is formed from present values and answers within a pair, and a poorer
+cluster that must give its power to a better one otherwise descends by δ a
+pair and needs more pairs than the 60-epoch target leaves. The new *k* is
+clamped to [k_min, k_max], *h* takes ``d``, and the cluster's move is
 ``m = d·k·δ`` codes with δ = DELTA (0 acts as 1). A kept cluster with
 ``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
 *h*.
@@ -2454,8 +2458,10 @@ are 0 when the estimates are absent.
 
 No crossing is tested at a computation that ends no pair (the first after
 a start). When ``e* > e``, the crossing set *X* holds the clusters with
-``t_c(0) > F(e)``. Its gain is ``G_X = Σ y_c · (t_c(0) − F(e))`` over *X*. The crossing
-is taken when the estimates are present and
+``t_c(0) > F(e)``. A crossing opens every code of entry *e** to its members,
+so each member is credited with ``u_c = max(t_c(0), min(hi_c, F(e*)))``, and
+the gain is ``G_X = Σ y_c · (u_c − F(e))`` over *X*. The crossing is taken
+when the estimates are present and
 
 - in cap-and-climb mode, ``G_X > T_R + D``,
 - in energy-efficiency mode, every cluster of *X* was kept and elastic in this
@@ -2465,21 +2471,30 @@ Otherwise it is refused: every cluster of *X* takes ``X_c = F(e)`` and is
 reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min and *h* none
 at the end of the computation.
 
+The credit matters where a poorer cluster must give up power for a crossing.
+Credited with only this pair's step, a crossing of δ codes into an entry of
+1.5δ codes was priced below the poorer cluster's own ratio, and each waited
+for the other: λ settled at the crossing's price, the poorer cluster sat in
+its dead band, and the exchange scenario stayed below 97 % at two of three
+LFSR seeds.
+
 14.6.3 Crossing down
 ~~~~~~~~~~~~~~~~~~~~
 
 In cap-and-climb mode a crossing down is tested when ``e* = e`` > 0, ``H_f ≤
-F(e − 1)``, the estimates are present, ``budget_cut`` is set from the last
-computation, and at least one kept cluster with a step up (``m_c`` > 0) stays
-at or below ``F(e − 1)``. The saving then has a use: it can pay for a step
-that the budget cuts. The clusters of the top entry *Y*, those with ``t_c(0)
-> F(e − 1)``, are moved down together when every one of them was kept in this
-pair, so that its gain per code is fresh, and λ prices the saving above their
-lost throughput:
+F(e − 1)`` and the estimates are present. The clusters of the top entry *Y*,
+those with ``t_c(0) > F(e − 1)``, are moved down together when every one of
+them was kept in this pair with its own step down (``m_c`` < 0, so raw and
+filtered rule agree beyond the dead band, or the cluster is inelastic), and
+λ prices the saving above their lost throughput:
 
 ``T_R > Σ y_c · (t_c(0) − F(e − 1)) + D``, summed over *Y*.
 
-Every cluster of *Y* then takes ``X_c = F(e − 1)``. No crossing down is made
+Every cluster of *Y* then takes ``X_c = F(e − 1)``. The crossing never fires
+while a cluster of the top entry steps up or sits in its dead band. The
+saving includes the rail step on every cluster, so its price lies below λ's
+settling point inside the entry, and a crossing down on the price alone would
+cycle the rail between two entries. No crossing down is made
 in energy-efficiency mode. There an elastic cluster is never moved down by a
 crossing, and the inelastic ones reach the lower entries by their own steps.
 
@@ -2498,6 +2513,30 @@ with ``A = (L_g · n) >> P_SHIFT``, ``B = (P_t · n) >> P_SHIFT`` and ``C =
 (S+ + S−) >> (1 + P_SHIFT)``. The present power is therefore the higher of the
 latest µs total and the pair's mean, never a window value, which lags the
 power by its time constant.
+
+The current term keeps the climber from climbing into the current limit and
+leaving the limiter's ceiling to cut it back every pair. It is formed from the
+compute rail's median voltage ``V_c`` and current ``I_c``, the flag
+``telem.stale[0]``, ILIMIT and the compute rail gain ``GAIN_C``, all sampled
+in cycle *E* + 1, and from the current sums ``I±`` of the two windows (each
+in-window proxy sample adds ``telem.i_med[0]`` of its cycle to a 28-bit sum of
+its half, cleared at the settle point):
+
+====================  ==============================================================
+Quantity              Definition
+====================  ==============================================================
+``I_n``               ``max(I_c · n, (I+ + I−) >> 1)``, the present current times *n*
+``R_I``               ``min(65535, max(0, ILIMIT · n − I_n))``
+``W_I``               ``min(65535, (R_I · V_c) >> 8)``
+``H_I``               ``((W_I · GAIN_C) >> 16) >> P_SHIFT``
+====================  ==============================================================
+
+``H_I`` is the current headroom in budget units, formed as the telemetry forms
+a rail power. When ``telem.stale[0]`` was low in cycle *E* + 1 and ``H_I <
+H``, H takes ``H_I``. While compute telemetry is stale its samples hold their
+last fresh values, so the current term is left out and H is the power term
+alone. The power term then counts the proxy's rail estimate through the
+limiter's total, and the limiter's ceiling still watches the held current.
 
 14.7.2 Levels
 ~~~~~~~~~~~~~
@@ -2525,17 +2564,18 @@ from jumping back by its old step size at the next pair.
 At the end of the computation (cycle *Z*), a cluster with a step up (``m_c``
 > 0) that is not parked takes ``k ← max(k_min, k >> J)`` when *J* > 0 (0 for
 *J* = 8), the step that the budget let it take, so that *k* does not wind up
-while the cap holds the cluster. Its *h* is unchanged.
+while the cap holds the cluster. Its *h* takes none, so that a step-up that
+the budget cut does not double at the next pair. A parked cluster takes
+k_min and *h* none (section 14.6.2), so a held crossing does not double
+either.
 
 14.7.4 Budget flag and δ
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``budget_cut`` (to the limiter, and CLIMB_PAIRS.BUDGET_CUT) takes, at the end
-of the computation, 1 when *J* > 0 and ``t_c(0) > b_c`` for some cluster, and 0
-otherwise. It holds until the next computation ends or the climber stops.
-While it is high the limiter raises λ as it would over the guard band (section
-9.3), so a cluster with poorer throughput per watt steps down and frees power
-for a better one.
+``budget_cut`` (CLIMB_PAIRS.BUDGET_CUT) takes, at the end of the computation,
+1 when *J* > 0 and ``t_c(0) > b_c`` for some cluster, and 0 otherwise. It
+holds until the next computation ends or the climber stops. It is a status
+bit only and does not enter λ.
 
 The next pair's perturbation is checked against the headroom left after the
 step. With the new sign pattern *S*, ``Q+ = Σ q_c`` over the clusters with
@@ -2543,7 +2583,42 @@ step. With the new sign pattern *S*, ``Q+ = Σ q_c`` over the clusters with
 Q−))``, the pair runs at ``δ' = δ`` when ``K · δ ≤ H − Q_J``, and at ``δ' =
 max(1, δ >> 1)`` otherwise. CLIMB_PAIRS.HALF_DELTA shows the second case.
 
-14.7.5 References and discards
+14.7.5 Asks and the price strobe
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At every computation that ends a pair the climber hands λ's error to the
+limiter (section 9.3). The asks are the full predicted cost of every step-up
+and crossing that passed its λ test at the present λ, before the budget halves
+any:
+
+``A = min(2^20 − 1, Q_0 + D_X)``,
+
+where ``Q_0`` is the cost of level 0 (section 14.7.2, with the clamps of the
+crossing decisions) and ``D_X = D_R`` when a crossing up was taken in
+cap-and-climb mode, and 0 otherwise. An energy-efficiency crossing is decided
+by elasticity, not by λ, so it asks nothing. A refused crossing parks its
+members at ``F(e)``, so their codes above ``F(e)`` ask nothing. The headroom
+handed over is *H* of section 14.7.1, clamped to ±(2\ :sup:`20` − 1).
+
+The table below gives the strobe.
+
+=======================  ======================================================
+Signal                   Value
+=======================  ======================================================
+``climb.price_valid``    High for one cycle *S* = *Z* + 1 after a computation
+                         that ended a pair. A computation abandoned by a stop,
+                         or one that ended no pair, raises no strobe.
+``climb.asks``           *A*, from *W* + 37 until the next computation sets it
+``climb.room``           *H*, clamped, with the same timing
+``climb.running``        High from cycle *R* + 1 to the cycle in which the
+                         climber stops (section 14.1)
+=======================  ======================================================
+
+So λ rises while the asks exceed the headroom, in proportion to the
+shortfall, a cluster with poorer throughput per watt then steps down, and the
+power it frees goes to a better cluster or to a waiting crossing.
+
+14.7.6 References and discards
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The pair-to-pair reference of a kept cluster takes ``M`` and the base ``b``
@@ -2707,8 +2782,9 @@ Crossing needs the estimates and none arrive         Crossing up refused (parked
 Estimates while compute telemetry is stale           Taken as given. The proxy forms both through its
                                                      voltage map in either case (section 13).
 ``est_valid`` outside the wait, or after a stop      Ignored.
-λ update at the pair tick                            Used (the limiter updates λ at *E* + 3, and the
-                                                     climber samples it at *E* + 132).
+λ update after a pair end                            The strobe of one computation moves λ by *Z* + 4,
+                                                     long before the next computation samples it at
+                                                     *E* + 132.
 Disable, safe point or reset during the              Abandoned. Clusters already written keep their
 computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
@@ -2756,8 +2832,11 @@ LAMBDA_SHIFT      4          The cap rule then balances at λ = 10·μ, with μ 
 LAMBDA_MIN        0          No price without a binding cap
 LAMBDA_MAX        4000       Above 10·μ of the best cluster at the lowest voltage where
                              a cap can bind (μ of 38 to 240)
-LAMBDA_CFG        0          λ rises by the guard band each epoch while the budget cuts,
-                             and reaches a poorer cluster's ratio within about 10 epochs
+LAMBDA_CFG        4          λ moves by 1/16 of the shortfall per pair. A crossing's
+                             rail change is several hundred budget units, so a
+                             smaller shift swings λ across every cluster's ratio
+                             in one pair, and a larger one leaves too few pairs
+                             for the exchange of power between clusters
 GUARD0..2         LIMIT/128  The budget and λ count from LIMIT − GUARD. A wider band
                              costs throughput at every binding cap
 ================  =========  ===========================================================
