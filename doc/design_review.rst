@@ -189,8 +189,10 @@ that covers the finding.
      - λ is moved by the climber's asks less its headroom, formed from the
        present power and current. No window value enters it. The ceiling
        remains the fast backstop.
-     - ``climb_r19_cap_cut``, ``climb_r19_thermal``,
-       ``climb_cap_step_compute``, ``climb_cap_step_hetero``.
+     - ``climb_cap_step_compute``, ``climb_cap_step_hetero``,
+       ``climb_r19_cap_cut`` and ``climb_r19_thermal`` (known failures: no
+       base ends below the new optimum, but λ relays about its settled value
+       by more than the tests' band for 8 and 19 pairs).
    * - R20
      - λ wound up to its clamp in energy-efficiency, thermal-only or fixed
        mode over the cap, so on a change to cap-and-climb the bases collapsed
@@ -475,6 +477,7 @@ predicts pair by pair.
      - The first climb meets no price (λ at its floor with headroom to
        spare) and crosses into entry 24. The rule of R17 keeps the rail there
        while the top clusters sit in their dead band, which the specification
-       accepts to avoid cycling. The row reaches 98.1 % of the optimum and
-       stays a known failure until the test follows the model.
+       accepts to avoid cycling. The climber model predicts this pair by
+       pair, and the row stays a known failure until the test checks the
+       model's entry instead of the optimum's.
 
