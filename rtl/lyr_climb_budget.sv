@@ -587,14 +587,16 @@ module lyr_climb_budget
   logic [         15:0] volt_room_q;
   logic [         15:0] current_term_q;
   logic [       IN_W:0] pair_total;
-  logic [     IN_W-1:0] current_pair;
-  logic [     IN_W-1:0] current_present;
+  logic [     IN_W-1:0] current_pair_q;
+  logic [     IN_W-1:0] current_present_q;
   logic [   PROD_W-1:0] volt_room;
   logic [         15:0] term_shifted;
   logic                 current_binds;
   logic                 en_current_in;
   logic                 en_limit_n;
   logic                 en_latest_n;
+  logic                 en_current_pair;
+  logic                 en_current_present;
   logic                 en_current_room;
   logic                 en_volt_room;
   logic                 en_current_term;
@@ -603,14 +605,14 @@ module lyr_climb_budget
   assign en_current_in   = en_limits;
   assign en_limit_n      = at_post(post_q, post_count_q, 8);
   assign en_latest_n     = at_post(post_q, post_count_q, 9);
-  assign en_current_room = at_post(post_q, post_count_q, 10);
+  assign en_current_pair    = at_post(post_q, post_count_q, 10);
+  assign en_current_present = at_post(post_q, post_count_q, 11);
+  assign en_current_room    = at_post(post_q, post_count_q, 12);
   assign en_volt_room    = at_post(post_q, post_count_q, 18);
   assign en_current_term = at_post(post_q, post_count_q, 21);
   assign en_current_min  = at_post(post_q, post_count_q, 22);
 
   assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
-  assign current_pair    = IN_W'(pair_total >> 1);
-  assign current_present = (current_pair > latest_n_q) ? current_pair : latest_n_q;
   assign volt_room       = product >> 8;
   assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
   assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
@@ -647,16 +649,34 @@ module lyr_climb_budget
     end
   end
 
+  // The pair's mean, the present current and the room take a slot each to
+  // keep the 28-bit adds and compares apart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_pair_q <= '0;
+    end else if (en_current_pair) begin
+      current_pair_q <= IN_W'(pair_total >> 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_present_q <= '0;
+    end else if (en_current_present) begin
+      current_present_q <= (current_pair_q > latest_n_q) ? current_pair_q : latest_n_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       current_room_q <= '0;
     end else if (en_current_room) begin
-      if (limit_n_q <= current_present) begin
+      if (limit_n_q <= current_present_q) begin
         current_room_q <= '0;
-      end else if ((limit_n_q - current_present) > IN_W'(SAT16)) begin
+      end else if ((limit_n_q - current_present_q) > IN_W'(SAT16)) begin
         current_room_q <= SAT16;
       end else begin
-        current_room_q <= 16'(limit_n_q - current_present);
+        current_room_q <= 16'(limit_n_q - current_present_q);
       end
     end
   end

@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 3,
-    parameter int unsigned BUDGET_GROUPS = 45,
+    parameter int unsigned BUDGET_GROUPS = 47,
     parameter int unsigned PAIR_GROUPS   = 7
 ) (
     input logic                           clk,
@@ -101,11 +101,13 @@ module lyr_climb_sva
   // level rest, rest product, chosen level, spread sums, spread, spread times
   // δ, level decode, gain signs, level select, full-step cost, asks and
   // headroom for λ, current limit and latest current times n, current room,
-  // room times voltage, current term
+  // room times voltage, current term, pair's mean current and present
+  // current times n
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117 + 3 * SAMPLE_W + GAIN_W + 1, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16
+      8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
+      SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -455,6 +457,8 @@ bind lyr_climb lyr_climb_sva u_sva (
     }),
     .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
     .budget_en({
+      u_budget.en_current_present,
+      u_budget.en_current_pair,
       u_budget.en_current_term,
       u_budget.en_volt_room,
       u_budget.en_current_room,

@@ -89,8 +89,8 @@ module lyr_limit_sva
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = PWR_W + 2 + 4 + 2 * LAMBDA_W;
-  localparam int unsigned W_SUM          = PWR_W + 2;
+  localparam int unsigned W_TERM         = PWR_W + 4 + 4 + 2 * LAMBDA_W;
+  localparam int unsigned W_SUM          = PWR_W + 5;
   localparam int unsigned W_LAMBDA       = LAMBDA_W;
   localparam int unsigned W_LAMBDA_VALID = 1;
   // verilog_format: on
