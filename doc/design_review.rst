@@ -328,8 +328,9 @@ regression test that now holds it.
    * - D5
      - λ at a commit's epoch tick used the new LAMBDA_SHIFT and range.
      - High
-     - The settings are taken with the error term at the tick.
-     - ``lambda_commit_uses_old_settings``
+     - The settings are taken with the error term. Since λ moves at the
+       climber's price strobe, they are those active in the strobe cycle.
+     - ``lambda_price_strobe``
    * - D6
      - A SHIFT lowered by a commit mid-interval averaged samples of the old
        interval and the window jumped above every sample.
