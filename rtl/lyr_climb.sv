@@ -229,6 +229,7 @@ module lyr_climb
   work_sum_t [1:0][NUM_CLUSTERS-1:0]             work_sum;
   logic      [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] pwr_sum;
   logic      [1:0][      PSUM_W-1:0]             total_sum;
+  logic      [1:0][ CLIMB_ISUM_W-1:0]             current_sum;
   count_t    [1:0]                               samples;
   logic                                          pair_ok;
 
@@ -246,10 +247,12 @@ module lyr_climb
       .work_count    (work_count),
       .rail_est_valid(proxy.rail_est_valid),
       .total_pwr     (limit.total_pwr),
+      .current       (telem.i_med[RAIL_COMPUTE]),
       .cluster_pwr   (proxy.cluster_pwr),
       .work_sum      (work_sum),
       .pwr_sum       (pwr_sum),
       .total_sum     (total_sum),
+      .current_sum   (current_sum),
       .samples       (samples)
   );
 
@@ -419,6 +422,8 @@ module lyr_climb
   // ==========================================================================
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
+  logic        [       PWR_W+1:0] asks;
+  logic signed [       PWR_W+2:0] room;
   logic                           any_rise;
   logic        [            19:0] spread_delta;
   fcode_t      [NUM_CLUSTERS-1:0] clamp;
@@ -468,10 +473,15 @@ module lyr_climb
       .gain            (gain),
       .elastic         (elastic),
       .kept            (measured & ~flagged),
-      .budget_cut      (budget_cut),
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
+      .current_sum     (current_sum),
+      .voltage_now     (telem.v_med[RAIL_COMPUTE]),
+      .current_now     (telem.i_med[RAIL_COMPUTE]),
+      .current_stale   (telem.stale[RAIL_COMPUTE]),
+      .current_limit   (cfg.limit_cfg.ilimit),
+      .compute_gain    (cfg.telem_cfg.gain[RAIL_COMPUTE]),
       .sign_next       (lfsr_next[NUM_CLUSTERS-1:0]),
       .est_req         (proxy.est_req),
       .est_vcode       (proxy.est_vcode),
@@ -490,6 +500,8 @@ module lyr_climb
       .chosen          (chosen),
       .chosen_sum      (chosen_sum),
       .headroom        (headroom),
+      .asks            (asks),
+      .room            (room),
       .any_rise        (any_rise),
       .spread_delta    (spread_delta),
       .parked_now      (parked_now),
@@ -537,6 +549,22 @@ module lyr_climb
       .budget_cut  (budget_cut),
       .half_delta  (half_delta)
   );
+
+  // ==========================================================================
+  // Price strobe to the limiter
+  // ==========================================================================
+  logic price_valid_q;
+  logic en_price_valid;
+
+  assign en_price_valid = (last && pair_valid) || price_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_valid_q <= 1'b0;
+    end else if (en_price_valid) begin
+      price_valid_q <= last && pair_valid;
+    end
+  end
 
   // ==========================================================================
   // Sign pattern
@@ -752,6 +780,10 @@ module lyr_climb
   assign climb.budget_cut        = budget_cut;
   assign climb.half_delta        = half_delta;
   assign climb.entry             = entry;
+  assign climb.running           = run_q;
+  assign climb.price_valid       = price_valid_q;
+  assign climb.asks              = asks;
+  assign climb.room              = room;
 
   // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
   // ceiling's to act on

@@ -46,12 +46,17 @@ module lyr_climb_budget
     input grad_t   [NUM_CLUSTERS-1:0] gain,
     input logic    [NUM_CLUSTERS-1:0] elastic,
     input logic    [NUM_CLUSTERS-1:0] kept,
-    input logic                       budget_cut,
     input lambda_t                    lambda,
 
     // Pair sums
     input count_t                                samples,
     input logic   [             1:0][PSUM_W-1:0] total_sum,
+    input logic   [1:0][CLIMB_ISUM_W-1:0]        current_sum,
+    input sample_t                               voltage_now,
+    input sample_t                               current_now,
+    input logic                                  current_stale,
+    input sample_t                               current_limit,
+    input logic   [         GAIN_W-1:0]          compute_gain,
     input logic   [NUM_CLUSTERS-1:0]             sign_next,
 
     // Rail estimates
@@ -78,6 +83,8 @@ module lyr_climb_budget
     output logic        [             3:0] chosen,
     output logic        [       SUM_W-1:0] chosen_sum,
     output logic signed [      HEAD_W-1:0] headroom,
+    output logic        [       PWR_W+1:0] asks,
+    output logic signed [       PWR_W+2:0] room,
     output logic                           any_rise,
     output logic        [            19:0] spread_delta,
     output logic        [NUM_CLUSTERS-1:0] parked_now,
@@ -387,14 +394,35 @@ module lyr_climb_budget
 
   logic [7:0] need_rise_v;
 
-  // A crossing down only pays when the budget cut a step-up last time and a
-  // cluster outside the top entry is stepping up now, to spend the saving
-  logic [NUM_CLUSTERS-1:0] spender;
+  // A crossing up opens every code of the entry it needs to its members, so
+  // each is credited up to that entry's top or its own, whichever is lower.
+  // Crediting only this pair's step priced a crossing below a poorer
+  // cluster's own ratio, and the two waited on each other.
+  fcode_t [NUM_CLUSTERS-1:0] gained;
+  fcode_t                    need_top;
+
+  assign need_top = vf[need_q].fcode;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      spender[c] = kept[c] && !move[c][CLIMB_MOVE_W-1] && (move[c] != '0) &&
-                   (target0_q[c] <= edge_code);
+      gained[c] = target0_q[c];
+      if (up_now) begin
+        gained[c] = (top[c] < need_top) ? top[c] : need_top;
+        if (gained[c] < target0_q[c]) begin
+          gained[c] = target0_q[c];
+        end
+      end
+    end
+  end
+
+  // Own down verdicts of this pair. A crossing down moves the top entry only
+  // when every cluster in it steps down by its own rule, because the rail
+  // saving alone is priced below λ's settling point and would cycle the rail.
+  logic [NUM_CLUSTERS-1:0] going_down;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      going_down[c] = kept[c] && move[c][CLIMB_MOVE_W-1];
     end
   end
 
@@ -409,10 +437,10 @@ module lyr_climb_budget
       need_rise_v <= vf[need_q].vcode - entry_vcode;
       cand_up_q <= pair_valid && up_now;
       cand_down_q <= pair_valid && !effic && (need_q == entry_q) && !entry_zero &&
-                     (held_top_q <= entry_below) && budget_cut && (spender != '0);
+                     (held_top_q <= entry_below);
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         member_q[c] <= target0_q[c] > edge_code;
-        over_q[c]   <= (target0_q[c] > edge_code) ? target0_q[c] - edge_code : '0;
+        over_q[c]   <= (target0_q[c] > edge_code) ? gained[c] - edge_code : '0;
       end
     end
   end
@@ -456,6 +484,9 @@ module lyr_climb_budget
   logic               en_latest;
   logic               en_weight;
   logic               en_head;
+  logic  [      15:0] current_term_q;
+  logic               current_binds;
+  logic               en_current_min;
 
   logic  [   PWR_W:0] rail_delta;
   logic  [PROD_W-1:0] shifted;
@@ -468,7 +499,7 @@ module lyr_climb_budget
   assign en_allowed   = at_post(post_q, post_count_q, 5);
   assign en_latest    = at_post(post_q, post_count_q, 6);
   assign en_weight    = at_post(post_q, post_count_q, 7);
-  assign en_head      = at_post(post_q, post_count_q, 8);
+  assign en_head      = at_post(post_q, post_count_q, 8) || en_current_min;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -530,9 +561,139 @@ module lyr_climb_budget
     if (!rst_n) begin
       headroom_q    <= '0;
       weight_band_q <= '0;
+    end else if (en_current_min) begin
+      if (current_binds) begin
+        headroom_q <= head_t'({1'b0, current_term_q});
+      end
     end else if (en_head) begin
       headroom_q    <= head_t'({1'b0, allowed_q}) - head_t'({1'b0, present_pwr_q});
       weight_band_q <= {1'b0, rail_weight_q} + (PSUM_W + 1)'(cfg_dead_band);
+    end
+  end
+
+  // ==========================================================================
+  // Current term of the headroom: slots 6 to 22
+  // ==========================================================================
+  // The compute current limit less the present current, both times n, in the
+  // power unit at the present compute voltage, as the telemetry forms a rail
+  // power. Stale telemetry holds old samples, so the term is left out then.
+  localparam int unsigned IN_W = SAMPLE_W + COUNT_W;
+
+  sample_t              voltage_q;
+  sample_t              current_q;
+  sample_t              limit_current_q;
+  logic [GAIN_W-1:0]    gain_q;
+  logic                 stale_q;
+  logic [     IN_W-1:0] limit_n_q;
+  logic [     IN_W-1:0] latest_n_q;
+  logic [         15:0] current_room_q;
+  logic [         15:0] volt_room_q;
+  logic [       IN_W:0] pair_total;
+  logic [     IN_W-1:0] current_pair_q;
+  logic [     IN_W-1:0] current_present_q;
+  logic [   PROD_W-1:0] volt_room;
+  logic [         15:0] term_shifted;
+  logic                 en_current_in;
+  logic                 en_limit_n;
+  logic                 en_latest_n;
+  logic                 en_current_pair;
+  logic                 en_current_present;
+  logic                 en_current_room;
+  logic                 en_volt_room;
+  logic                 en_current_term;
+
+  assign en_current_in   = en_limits;
+  assign en_limit_n      = at_post(post_q, post_count_q, 8);
+  assign en_latest_n     = at_post(post_q, post_count_q, 9);
+  assign en_current_pair = at_post(post_q, post_count_q, 10);
+  assign en_current_present = at_post(post_q, post_count_q, 11);
+  assign en_current_room = at_post(post_q, post_count_q, 12);
+  assign en_volt_room    = at_post(post_q, post_count_q, 18);
+  assign en_current_term = at_post(post_q, post_count_q, 21);
+  assign en_current_min  = at_post(post_q, post_count_q, 22);
+
+  assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
+  assign volt_room       = product >> 8;
+  assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
+  assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      voltage_q       <= '0;
+      current_q       <= '0;
+      limit_current_q <= '0;
+      gain_q          <= '0;
+      stale_q         <= 1'b0;
+    end else if (en_current_in) begin
+      voltage_q       <= voltage_now;
+      current_q       <= current_now;
+      limit_current_q <= current_limit;
+      gain_q          <= compute_gain;
+      stale_q         <= current_stale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_n_q <= '0;
+    end else if (en_limit_n) begin
+      limit_n_q <= IN_W'(product);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latest_n_q <= '0;
+    end else if (en_latest_n) begin
+      latest_n_q <= IN_W'(product);
+    end
+  end
+
+  // The pair's mean, the present current and the room take a slot each to
+  // keep the 28-bit adds and compares apart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_pair_q <= '0;
+    end else if (en_current_pair) begin
+      current_pair_q <= IN_W'(pair_total >> 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_present_q <= '0;
+    end else if (en_current_present) begin
+      current_present_q <= (current_pair_q > latest_n_q) ? current_pair_q : latest_n_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_room_q <= '0;
+    end else if (en_current_room) begin
+      if (limit_n_q <= current_present_q) begin
+        current_room_q <= '0;
+      end else if ((limit_n_q - current_present_q) > IN_W'(SAT16)) begin
+        current_room_q <= SAT16;
+      end else begin
+        current_room_q <= 16'(limit_n_q - current_present_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      volt_room_q <= '0;
+    end else if (en_volt_room) begin
+      volt_room_q <= (volt_room > PROD_W'(SAT16)) ? SAT16 : volt_room[15:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_term_q <= '0;
+    end else if (en_current_term) begin
+      current_term_q <= term_shifted;
     end
   end
 
@@ -615,7 +776,7 @@ module lyr_climb_budget
       take_down_q <= 1'b0;
     end else if (en_decide) begin
       take_up_q <= cand_up_q && present_q && (effic ? all_elastic : gain_wins_q);
-      take_down_q <= cand_down_q && present_q && ((member_q & ~kept) == '0) && ($signed(
+      take_down_q <= cand_down_q && present_q && ((member_q & ~going_down) == '0) && ($signed(
           {1'b0, rail_weight_q}
       ) > $signed(
           {{(PSUM_W - SUM_W) {loss_band_q[SUM_W]}}, loss_band_q}
@@ -649,6 +810,7 @@ module lyr_climb_budget
   logic [MUL_W-1:0] level_mul_y;
   logic [      3:0] chosen_q;
   logic [SUM_W-1:0] chosen_sum_q;
+  logic [SUM_W-1:0] full_sum_q;
   logic             any_rise_q;
 
   lyr_climb_level #(
@@ -687,8 +849,44 @@ module lyr_climb_budget
       .mul_y      (level_mul_y),
       .chosen     (chosen_q),
       .chosen_sum (chosen_sum_q),
+      .full_sum   (full_sum_q),
       .any_rise   (any_rise_q)
   );
+
+  // ==========================================================================
+  // Asks and headroom for λ: slot 36
+  // ==========================================================================
+  // The asks are the full step's cost, with a crossing's rail change when it
+  // passed its λ test. An energy-efficiency crossing is taken without one, so
+  // it asks nothing.
+  localparam int unsigned ASK_W  = PWR_W + 2;
+  localparam int unsigned ROOM_W = PWR_W + 3;
+  localparam logic [SLOT_W-1:0] SLOT_PRICE = SLOT_W'(LEVEL_BASE + 14);
+
+  logic [       SUM_W:0] asks_sum;
+  logic [      ASK_W-1:0] price_asks_q;
+  logic signed [ROOM_W-1:0] price_room_q;
+  logic                  en_price;
+
+  assign en_price = at_post(post_q, post_count_q, SLOT_PRICE);
+  assign asks_sum = {1'b0, full_sum_q} +
+                    (SUM_W + 1)'((take_up_q && !effic) ? rail_cost_q : 16'd0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_asks_q <= '0;
+      price_room_q <= '0;
+    end else if (en_price) begin
+      price_asks_q <= (asks_sum > (SUM_W + 1)'({ASK_W{1'b1}})) ? '1 : asks_sum[ASK_W-1:0];
+      if (headroom_q > head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
+        price_room_q <= {1'b0, {(ROOM_W - 1) {1'b1}}};
+      end else if (headroom_q < -head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
+        price_room_q <= -{1'b0, {(ROOM_W - 1) {1'b1}}};
+      end else begin
+        price_room_q <= headroom_q[ROOM_W-1:0];
+      end
+    end
+  end
 
   // ==========================================================================
   // δ of the next pair: slots 1, 2, 17 and 19
@@ -755,6 +953,8 @@ module lyr_climb_budget
   assign chosen       = chosen_q;
   assign chosen_sum   = chosen_sum_q;
   assign headroom     = headroom_q;
+  assign asks         = price_asks_q;
+  assign room         = price_room_q;
   assign any_rise     = any_rise_q;
   assign spread_delta = spread_delta_q;
   assign parked_now   = parked_now_q;
@@ -787,9 +987,25 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = lambda;
       mul_y  = rail_cost_q;
+    end else if (at_post(post_q, post_count_q, 6)) begin
+      mul_en = 1'b1;
+      mul_x  = MUL_W'(limit_current_q);
+      mul_y  = samples;
+    end else if (at_post(post_q, post_count_q, 7)) begin
+      mul_en = 1'b1;
+      mul_x  = MUL_W'(current_q);
+      mul_y  = samples;
+    end else if (at_post(post_q, post_count_q, 16)) begin
+      mul_en = 1'b1;
+      mul_x  = current_room_q;
+      mul_y  = MUL_W'(voltage_q);
+    end else if (at_post(post_q, post_count_q, 19)) begin
+      mul_en = 1'b1;
+      mul_x  = volt_room_q;
+      mul_y  = gain_q;
     end else if (gain_sel) begin
       mul_en = 1'b1;
-      mul_x  = gain[gain_cluster][GRAD_W-1] ? 16'(-gain[gain_cluster]) : gain[gain_cluster];
+      mul_x  = gain[gain_cluster][GRAD_W-1] ? -gain[gain_cluster] : gain[gain_cluster];
       mul_y  = MUL_W'(over_q[gain_cluster]);
     end else if (at_post(post_q, post_count_q, 17)) begin
       mul_en = 1'b1;

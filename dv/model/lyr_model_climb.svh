@@ -210,6 +210,13 @@ class climb_inputs;
   bit          est_valid;
   int          est_rail    [2];
 
+  // Compute rail telemetry and the settings of the current term
+  int          v_med;
+  int          i_med;
+  bit          stale;
+  int          ilimit;
+  int          gain;
+
   function new();
     cfg = new();
     for (int c = 0; c < 8; c++) begin
@@ -231,6 +238,11 @@ class climb_inputs;
     est_valid     = 1'b0;
     est_rail[0]   = 0;
     est_rail[1]   = 0;
+    v_med         = 0;
+    i_med         = 0;
+    stale         = 1'b1;
+    ilimit        = 'hFFF;
+    gain          = 0;
   endfunction
 endclass
 
@@ -318,6 +330,11 @@ class climb_model;
   bit       est_req;
   int       est_vcode    [2];
 
+  // Price strobe to the limiter, high in the cycle after a pair end
+  bit       price_valid;
+  int       asks;
+  int       room;
+
   // Event shown in the next cycle
   bit       ev_valid;
   int       ev_code;
@@ -358,6 +375,7 @@ class climb_model;
   longint   work_sum     [2][8];
   longint   power_sum    [2][8];
   longint   total_sum    [2];
+  longint   current_sum  [2];
   int       sample_count [2];
 
   // Pair-end computation
@@ -386,6 +404,13 @@ class climb_model;
   longint   job_work     [2][8];
   longint   job_power    [2][8];
   longint   job_total_sum[2];
+  longint   job_current_sum[2];
+  int       job_voltage;
+  int       job_current;
+  bit       job_stale;
+  int       job_ilimit;
+  int       job_gain;
+  longint   current_term;
   int       job_count    [2];
   bit [7:0] kept;
   bit [7:0] elastic;
@@ -405,6 +430,7 @@ class climb_model;
   bit       estimates;
   int       est_rail     [2];
   longint   headroom;
+  longint   full_cost;
   longint   level_cost;
   int       level;
   bit [7:0] next_parked;
@@ -433,6 +459,7 @@ class climb_model;
   int       budget_cuts;
   int       level_hits   [9];
   int       absent_estimates;
+  int       current_limited;
   bit       trace;
 
   function new();
@@ -516,6 +543,7 @@ class climb_model;
     budget_cuts   = 0;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
+    current_limited  = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -585,6 +613,7 @@ class climb_model;
       power_sum[h][c] = 0;
     end
     total_sum[h]    = 0;
+    current_sum[h]  = 0;
     sample_count[h] = 0;
   endfunction
 
@@ -613,6 +642,7 @@ class climb_model;
     mid_tick  = in.epoch_tick && in.pair_phase;
     est_req   = 1'b0;
     ev_valid  = 1'b0;
+    price_valid = 1'b0;
     irq       = 1'b0;
 
     // Stop: pair, computation and any awaited estimate abandoned
@@ -690,6 +720,7 @@ class climb_model;
         power_sum[half][c] = (power_sum[half][c] + in.cluster_pwr[c]) & 64'hFFFF_FFFF;
       end
       total_sum[half] = (total_sum[half] + in.total_pwr) & 64'hFFFF_FFFF;
+      current_sum[half] = (current_sum[half] + in.i_med) & 64'hFFF_FFFF;
       if (sample_count[half] < 'hFFFF) sample_count[half]++;
     end
 
@@ -754,6 +785,7 @@ class climb_model;
       end
       for (int h = 0; h < 2; h++) begin
         job_total_sum[h] = total_sum[h];
+        job_current_sum[h] = current_sum[h];
         job_count[h]     = sample_count[h];
       end
       in_pair     = 1'b0;
@@ -859,6 +891,11 @@ class climb_model;
     end
     job_least = job_cfg.least_limit();
     job_total = min_int(in.total_pwr, 65535);
+    job_voltage = in.v_med;
+    job_current = in.i_med;
+    job_stale   = in.stale;
+    job_ilimit  = in.ilimit;
+    job_gain    = in.gain;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
@@ -1058,9 +1095,7 @@ class climb_model;
 
       if (dir != 0) begin
         k = step[c];
-        if (!effic && !below && dir == -1) begin
-          k = k_min;
-        end else if (forced) begin
+        if (forced) begin
           k = k >> 1;
         end else if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
           k = k >> 1;
@@ -1140,12 +1175,20 @@ class climb_model;
     waiting = 1'b1;
   endfunction
 
-  // A kept cluster stepping up whose target stays at or below entry e - 1
-  function bit stays_below(int e);
+  // Codes that a crossing up opens to a member: up to the top of the entry
+  // the full step needs, or the member's own top
+  function int credited(int c);
+    return max_int(target[c], min_int(top_c[c], job_cfg.entry_top(full_entry)));
+  endfunction
+
+  // Kept clusters with their own down verdict in this pair
+  function bit [7:0] going_down();
+    bit [7:0] result;
+    result = 0;
     for (int c = 0; c < 8; c++) begin
-      if (kept[c] && move[c] > 0 && target[c] <= job_cfg.entry_top(e - 1)) return 1'b1;
+      if (kept[c] && move[c] < 0) result[c] = 1'b1;
     end
-    return 1'b0;
+    return result;
   endfunction
 
   // Crossings and the budget level, once the estimates are in or given up
@@ -1188,7 +1231,7 @@ class climb_model;
       for (int c = 0; c < 8; c++) begin
         if (target[c] > job_cfg.entry_top(e)) begin
           members[c] = 1'b1;
-          gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e));
+          gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
         end
       end
       if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
@@ -1207,16 +1250,10 @@ class climb_model;
       end
     end
 
+    // Crossing down, cap-and-climb only, when every cluster of the top entry
+    // steps down by its own verdict
     if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
-        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut && !stays_below(e)) begin
-      unused_savings++;
-    end
-
-    // Crossing down, cap-and-climb only, when the saving can pay for a step
-    // up that stays below the entry and the budget cut steps last time
-    if (pair_ended && job_cfg.mode == 1 && full_entry == e && e > 0 &&
-        hi_fault <= job_cfg.entry_top(e - 1) && estimates && budget_cut &&
-        stays_below(e)) begin
+        hi_fault <= job_cfg.entry_top(e - 1) && estimates) begin
       members = 0;
       gain    = 0;
       for (int c = 0; c < 8; c++) begin
@@ -1225,7 +1262,7 @@ class climb_model;
           gain += longint'(next_gain[c]) * longint'(target[c] - job_cfg.entry_top(e - 1));
         end
       end
-      if ((members & ~kept) == 0 && rail_weight > gain + job_cfg.dead_band) begin
+      if ((members & ~going_down()) == 0 && rail_weight > gain + job_cfg.dead_band) begin
         crossings_down++;
         for (int c = 0; c < 8; c++) begin
           if (members[c]) cross_limit[c] = job_cfg.entry_top(e - 1);
@@ -1239,6 +1276,26 @@ class climb_model;
     c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
     headroom = a_term - ((b_term > c_term) ? b_term : c_term);
 
+    // Current term, left out while compute telemetry is stale
+    begin
+      longint limit_n;
+      longint latest_n;
+      longint pair_n;
+      longint room;
+      longint volt_room;
+      limit_n   = longint'(job_ilimit) * n;
+      latest_n  = longint'(job_current) * n;
+      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
+      if (pair_n > latest_n) latest_n = pair_n;
+      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
+      volt_room = min_long(65535, (room * job_voltage) >> 8);
+      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
+      if (!job_stale && current_term < headroom) begin
+        headroom = current_term;
+        current_limited++;
+      end
+    end
+
     // Lowest level that fits
     level = 8;
     for (int j = 0; j < 8; j++) begin
@@ -1249,6 +1306,7 @@ class climb_model;
         targets[c] = target_at(c, j);
         level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
       end
+      if (j == 0) full_cost = level_cost;
       if (level_cost > headroom) continue;
       level_entry = entry_of_top(targets, hi_fault);
       if (crossed_up && level_entry > e) begin
@@ -1280,6 +1338,13 @@ class climb_model;
     record.final_entry = entry_of_top(targets, hi_fault);
     if (crossed_up && record.final_entry <= e) budget_refusals++;
 
+    // Asks and headroom for λ: the full step, with the rail change of a
+    // crossing that passed its λ test
+    asks = int'(min_long(full_cost + ((crossed_up && job_cfg.mode == 1) ? rail_change : 0),
+                         (1 << 20) - 1));
+    room = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
+                (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
+
     record.parked     = next_parked;
     record.budget_cut = next_budget_cut;
     record.level      = level;
@@ -1302,16 +1367,20 @@ class climb_model;
       up        = 1'b1;
       edge_code = job_cfg.entry_top(e);
     end else if (job_cfg.mode == 1 && full_entry == e && e > 0 &&
-                 hi_fault <= job_cfg.entry_top(e - 1) && budget_cut && stays_below(e)) begin
+                 hi_fault <= job_cfg.entry_top(e - 1)) begin
+      bit [7:0] down;
+      down      = going_down();
       edge_code = job_cfg.entry_top(e - 1);
       for (int c = 0; c < 8; c++) begin
-        if (target[c] > edge_code && !kept[c]) return 1'b0;
+        if (target[c] > edge_code && !down[c]) return 1'b0;
       end
     end else begin
       return 1'b0;
     end
     for (int c = 0; c < 8; c++) begin
-      if (target[c] > edge_code) gain += longint'(next_gain[c]) * longint'(target[c] - edge_code);
+      if (target[c] > edge_code) begin
+        gain += longint'(next_gain[c]) * longint'((up ? credited(c) : target[c]) - edge_code);
+      end
     end
     return 1'b1;
   endfunction
@@ -1335,11 +1404,13 @@ class climb_model;
         step[c]     = k_min;
         last_dir[c] = DIR_NONE;
       end else if (move[c] > 0 && level > 0) begin
-        step[c] = max_int(k_min, (level < 8) ? step[c] >> level : 0);
+        step[c]     = max_int(k_min, (level < 8) ? step[c] >> level : 0);
+        last_dir[c] = DIR_NONE;
       end
     end
     parked     = next_parked;
     budget_cut = next_budget_cut;
+    price_valid = pair_ended;
 
     if (pair_ended) begin
       if (pairs < 'hFFFF) pairs++;

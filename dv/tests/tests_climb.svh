@@ -22,7 +22,7 @@ localparam int unsigned CLB_DEAD_BAND          = 160;
 localparam int unsigned CLB_KAPPA              = 8;
 localparam int unsigned CLB_LAMBDA_MIN         = 0;
 localparam int unsigned CLB_LAMBDA_MAX         = 4000;
-localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 0;
+localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 4;
 localparam int unsigned CLB_GUARD_DIV          = 128;
 localparam int unsigned CLB_STEP_BOUND         = 15;
 localparam int unsigned CLB_OPT_EPOCHS         = 60;
@@ -209,6 +209,11 @@ function automatic void clb_sample_inputs();
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);
+  clb_in.v_med         = int'(u_dut.telem_bus.v_med[RAIL_COMPUTE]);
+  clb_in.i_med         = int'(u_dut.telem_bus.i_med[RAIL_COMPUTE]);
+  clb_in.stale         = (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1);
+  clb_in.ilimit        = int'(u_dut.cfg_bus.limit_cfg.ilimit);
+  clb_in.gain          = int'(u_dut.cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
 endfunction
 
 // ----------------------------------------------------------------------------

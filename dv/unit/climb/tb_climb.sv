@@ -93,6 +93,9 @@ module tb_climb;
   int          lambda_value;
   int          headroom_value;
   int          i_headroom_value;
+  int          voltage_value;
+  int          current_value;
+  bit          stale_value;
   bit          running_value;
   bit          safe_value;
   cfg_climb_t  staged_climb;
@@ -225,6 +228,9 @@ module tb_climb;
     limit_bus.i_headroom <= (SAMPLE_W+1)'(i_headroom_value);
     telem_bus.oc_active  <= oc_value;
     telem_bus.oc_ceiling <= fcode_t'(oc_code);
+    telem_bus.v_med[RAIL_COMPUTE] <= sample_t'(voltage_value);
+    telem_bus.i_med[RAIL_COMPUTE] <= sample_t'(current_value);
+    telem_bus.stale[RAIL_COMPUTE] <= stale_value;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       therm_bus.ceiling[c] <= fcode_t'(therm_value[c]);
     end
@@ -467,6 +473,11 @@ module tb_climb;
     inputs.oc_active     = telem_bus.oc_active;
     inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
     inputs.lambda        = int'(limit_bus.lambda);
+    inputs.v_med         = int'(telem_bus.v_med[RAIL_COMPUTE]);
+    inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
+    inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
+    inputs.ilimit        = int'(cfg_bus.limit_cfg.ilimit);
+    inputs.gain          = int'(cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
   endfunction
 
   task automatic check_outputs();
@@ -484,6 +495,12 @@ module tb_climb;
     compare("pair active", climb_bus.pair_active, model.pair_active);
     compare("parked mask", climb_bus.parked, model.parked);
     compare("budget cut", climb_bus.budget_cut, model.budget_cut);
+    compare("running", climb_bus.running, model.running);
+    compare("price valid", climb_bus.price_valid, model.price_valid);
+    if (model.price_valid) begin
+      compare("asks", climb_bus.asks, model.asks);
+      compare("headroom to λ", $signed(climb_bus.room), model.room);
+    end
     compare("estimate request", proxy_bus.est_req, model.est_req);
     if (model.est_req && proxy_bus.est_req) begin
       compare("estimate code 0", proxy_bus.est_vcode[0], model.est_vcode[0]);
@@ -633,6 +650,7 @@ module tb_climb;
     value       = '0;
     value.limit = {NUM_WINDOWS{pwr_t'(60000)}};
     value.guard = {NUM_WINDOWS{16'(600)}};
+    value.ilimit = '1;
     return value;
   endfunction
 
@@ -944,7 +962,9 @@ module tb_climb;
     climb.step_max = 4'd1;
     commit(climb, cfg_bus.arb_cfg);
     lambda_value = 600;
+    est_stretch  = 3;
     wait_pairs(10);
+    est_stretch  = 1;
     lambda_value = 2500;
     wait_pairs(8);
     lambda_value = 20;
@@ -1128,7 +1148,6 @@ module tb_climb;
   // refused up and kept down
   task automatic test_cross_edge();
     cfg_climb_t climb;
-    int         unused;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
     ceiling_value = 90;
     start(MODE_CLIMB);
@@ -1140,7 +1159,6 @@ module tb_climb;
     set_settle(20, 19);
     lambda_value = 256;
     est_on_edge  = 1'b1;
-    unused       = 0;
     wait_pairs(1);
     ceiling_value = 255;
     for (int n = 0; n < 6; n++) begin
@@ -1151,8 +1169,8 @@ module tb_climb;
     end
 
     // Clusters 0 to 3 held at the top of an entry by FMAX, clusters 4 to 7
-    // climbing below the entry under it with their steps cut by the budget,
-    // so that a crossing down of the top four is tested each pair
+    // in the entry below. The top four then turn memory-bound, so each steps
+    // down by its own verdict and the crossing down of the top entry is tested.
     for (int n = 0; n < 3; n++) begin
       cfg_arb_t   arb;
       cfg_climb_t climb;
@@ -1164,8 +1182,8 @@ module tb_climb;
       commit(climb, arb);
       reset_unit();
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        arb.fmax[c]    = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
-        therm_value[c] = (c < 4) ? 255 : 70;
+        arb.fmax[c] = fcode_t'(64 + 6 * ((c < 4) ? top_entry : top_entry - 2));
+        set_cluster(c, 8, 1_000_000, 10 + c);
       end
       staged_limit = default_limit();
       commit(climb, arb);
@@ -1173,34 +1191,18 @@ module tb_climb;
       arb.mode    = MODE_CLIMB;
       est_on_edge = 1'b0;
       commit(climb, arb);
-      wait_pairs(6);
-      staged_limit.limit = {NUM_WINDOWS{pwr_t'(limit_near(400))}};
-      staged_limit.guard = '0;
-      commit(climb, arb);
-      for (int c = 0; c < NUM_CLUSTERS; c++) therm_value[c] = 255;
-      for (int k = 0; k < 8 && !model.budget_cut; k++) wait_pairs(1);
-
-      // The lower four turn memory-bound and stop stepping up while the
-      // budget flag is still set, so the saving has no use and no crossing
-      // down is tested, however large the saving
-      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 200, 10 + c);
-      est_stretch = 6;
-      wait_pairs(2);
-      est_stretch = 1;
-      for (int c = 4; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
-      est_on_edge = 1'b1;
       wait_pairs(8);
-      unused += model.unused_savings;
+      for (int c = 0; c < 4; c++) set_cluster(c, 8, 200, 10 + c);
+      est_on_edge = 1'b1;
+      wait_pairs(6);
+      est_on_edge = 1'b0;
     end
-    est_on_edge = 1'b0;
-    note($sformatf("%0d crossings down not tested for want of a use", unused));
     note($sformatf("edge answers: up %0d tied %0d one short, down %0d tied %0d one past",
                    edge_answers[1][0], edge_answers[1][1], edge_answers[0][0],
                    edge_answers[0][1]));
     expect_count("crossings up on the edge", edge_answers[1][1], 1);
     expect_count("crossings up tied", edge_answers[1][0], 1);
     expect_count("crossings down one past the edge", edge_answers[0][1], 1);
-    expect_count("crossings down not tested for want of a use", unused, 1);
     expect_count("crossings down tied", edge_answers[0][0], 1);
   endtask
 
@@ -1367,6 +1369,37 @@ module tb_climb;
     end
   endtask
 
+  // The current term of the headroom. Telemetry turns fresh with the present
+  // current at random distances below ILIMIT, so that the term binds in some
+  // pairs and not in others, turns stale again for a few pairs, and the
+  // current then rises past ILIMIT, where the term is 0 and no step goes up.
+  task automatic test_current_term();
+    cfg_limit_t limit;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(2);
+    ceiling_value = 255;
+    stale_value   = 1'b0;
+    for (int n = 0; n < 24; n++) begin
+      current_value = 3000 + $urandom_range(1000);
+      voltage_value = 2000 + $urandom_range(1000);
+      if (n == 10) stale_value = 1'b1;
+      if (n == 13) stale_value = 1'b0;
+      wait_pairs(1);
+    end
+    limit        = cfg_bus.limit_cfg;
+    limit.ilimit = sample_t'(2000);
+    staged_limit = limit;
+    commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
+    current_value = 2500;
+    wait_pairs(4);
+    note($sformatf("current term bound in %0d computations", model.current_limited));
+    expect_count("computations with the current term binding", model.current_limited, 4);
+    if (model.last_record.cost != 0) error("a step went up with the current over ILIMIT");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1389,6 +1422,7 @@ module tb_climb;
       "climb_unit_sample_edges":   test_sample_edges();
       "climb_unit_guard_commit":   test_guard_commit();
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
+      "climb_unit_current_term":   test_current_term();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1456,6 +1490,9 @@ module tb_climb;
     lambda_value   = 0;
     headroom_value = 1000;
     i_headroom_value = 100;
+    voltage_value  = 2400;
+    current_value  = 1500;
+    stale_value    = 1'b1;
     running_value  = 1'b0;
     safe_value     = 1'b0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -1472,6 +1509,8 @@ module tb_climb;
     cfg_bus.climb_cfg   = default_climb();
     cfg_bus.arb_cfg     = default_arb(MODE_FIXED);
     cfg_bus.limit_cfg   = default_limit();
+    cfg_bus.telem_cfg   = '0;
+    cfg_bus.telem_cfg.gain = {NUM_RAILS{16'h4000}};
     staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
