@@ -12,7 +12,6 @@ random value drawn from the row's seed. The build therefore always takes
 import argparse
 import concurrent.futures
 import os
-import re
 import shlex
 import shutil
 import subprocess
@@ -21,41 +20,9 @@ import threading
 import time
 from pathlib import Path
 
-PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.M)
-FAIL_TEXT = re.compile(
-    r"TEST FAILED|^\s*(ERROR|FATAL|%Error|%Fatal)\b|\$error|assertion failed|Assertion failed",
-    re.M)
-METRIC = re.compile(r"^METRIC .*$", re.M)
-
-
-# ----------------------------------------------------------------------------
-# Rows
-# ----------------------------------------------------------------------------
-def parse_list(path):
-    rows = []
-    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        words = line.split()
-        flags = words[3:]
-        if len(words) < 3 or not words[2].isdigit() or any(
-                flag not in ("xfail", "+RANDSTATE") for flag in flags):
-            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail] [+RANDSTATE]'")
-        rows.append({"top": words[0], "test": words[1], "seed": words[2],
-                     "xfail": "xfail" in flags, "randstate": "+RANDSTATE" in flags})
-    return rows
-
-
-def row_name(row):
-    return f"{row['top']} {row['test']} {row['seed']}"
-
-
-def filelist_for(top):
-    if top == "tb":
-        return "dv/tb.f"
-    unit = top[3:]
-    return f"dv/unit/{unit}/tb_{unit}.f"
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from verdict import (filelist_for, judge_log, listed_result, metrics, read_lists,  # noqa: E402
+                     row_name)
 
 
 # ----------------------------------------------------------------------------
@@ -69,12 +36,12 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
     obj.mkdir(parents=True)
     log = out / top / "build.log"
     prefix = f"V{top}"
-    if not Path(filelist_for(top)).is_file():
-        log.write_text(f"no file list {filelist_for(top)}\n")
+    filelist = filelist_for(top)
+    if filelist is None or not Path(filelist).is_file():
+        log.write_text(f"no file list for {top}: {filelist}\n")
         return top, False
     command = shlex.split(verilator) + shlex.split(flags) + ["--x-initial", "unique"] + \
-        [str(item) for item in extra] + ["-Mdir", str(obj), "-f", filelist_for(top),
-                                         "--top-module", top]
+        [str(item) for item in extra] + ["-Mdir", str(obj), "-f", filelist, "--top-module", top]
     with log.open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
@@ -126,17 +93,13 @@ def run_row(row, out, timeout, plusargs=()):
         text = text.decode(errors="replace") if isinstance(text, bytes) else text
         text += "\nvregress: timeout\n"
         status = None
-    (run_dir / "log").write_text(" ".join(command) + "\n" + text)
-    passed = status == 0 and PASS_LINE.search(text) and not FAIL_TEXT.search(text)
+    (run_dir / "log").write_text(" ".join(command) + "\n" + text + f"\n# exit status {status}\n")
     if status is None:
-        verdict = "TIMEOUT"
+        verdict, row["reason"] = "TIMEOUT", "timeout"
     else:
-        verdict = "PASS" if passed else "FAIL"
-    if row["xfail"]:
-        row["result"] = "XPASS" if verdict == "PASS" else "KNOWN-FAIL"
-    else:
-        row["result"] = verdict
-    row["metrics"] = METRIC.findall(text)
+        verdict, row["reason"] = judge_log(text, status == 0)
+    row["result"] = listed_result(row, verdict)
+    row["metrics"] = metrics(text)
     row["seconds"] = time.time() - start
     row["run_dir"] = run_dir
     return row
@@ -209,14 +172,48 @@ def add_arguments(parser):
 
 
 def read_rows(lists):
-    rows = []
-    for listing in lists:
-        if not Path(listing).is_file():
-            sys.exit(f"no regression list {listing}")
-        rows += parse_list(listing)
-    if not rows:
-        sys.exit(f"{' '.join(lists)} hold no row")
-    return rows
+    return read_lists(lists, "vregress")
+
+
+# ----------------------------------------------------------------------------
+# Result table
+# ----------------------------------------------------------------------------
+def report(rows, built, out, results=None):
+    """Print the result table and write it to results; return (passed, failed)."""
+    failed = 0
+    passed = 0
+    known = 0
+    lines = []
+    for row in rows:
+        if not built.get(row["top"]):
+            row["result"] = "FAIL"
+            row["reason"] = "no build"
+            note = f" (no build, see {out / row['top'] / 'build.log'})"
+        else:
+            note = ""
+        failed += row["result"] in ("FAIL", "TIMEOUT")
+        passed += row["result"] in ("PASS", "XPASS")
+        known += row["result"] == "KNOWN-FAIL"
+        found = "; ".join(m[len("METRIC "):] for m in row.get("metrics", []))
+        lines.append((f"{row['top']}.{row['test']}", row["seed"], row["result"] + note, found))
+    widths = [max(len(line[i]) for line in lines + [("test", "seed", "result", "")])
+              for i in range(3)]
+    print()
+    print("  ".join(h.ljust(w) for h, w in zip(("test", "seed", "result"), widths)) + "  metrics")
+    print("  ".join("-" * w for w in widths) + "  -------")
+    for line in lines:
+        print("  ".join(c.ljust(w) for c, w in zip(line, widths)) + "  " + line[3])
+    print()
+    if known:
+        print(f"known failures: {known}")
+
+    if results:
+        with open(results, "w") as handle:
+            handle.write("tb_top\ttest\tseed\tresult\treason\n")
+            for row in rows:
+                handle.write(f"{row['top']}\t{row['test']}\t{row['seed']}\t{row['result']}\t"
+                             f"{row.get('reason', '')}\n")
+    return passed, failed
 
 
 # ----------------------------------------------------------------------------
@@ -239,39 +236,8 @@ def main():
     built = build_and_run(rows, out, args)
     rows.sort(key=lambda row: order.index(row_name(row)))
 
-    failed = 0
-    passed = 0
-    known = 0
-    lines = []
-    for row in rows:
-        if not built.get(row["top"]):
-            row["result"] = "FAIL"
-            reason = f" (no build, see {out / row['top'] / 'build.log'})"
-        else:
-            reason = ""
-        failed += row["result"] in ("FAIL", "TIMEOUT")
-        passed += row["result"] in ("PASS", "XPASS")
-        known += row["result"] == "KNOWN-FAIL"
-        metrics = "; ".join(m[len("METRIC "):] for m in row.get("metrics", []))
-        lines.append((f"{row['top']}.{row['test']}", row["seed"], row["result"] + reason,
-                      metrics))
-    widths = [max(len(line[i]) for line in lines + [("test", "seed", "result", "")])
-              for i in range(3)]
-    print()
-    print("  ".join(h.ljust(w) for h, w in zip(("test", "seed", "result"), widths)) + "  metrics")
-    print("  ".join("-" * w for w in widths) + "  -------")
-    for line in lines:
-        print("  ".join(c.ljust(w) for c, w in zip(line, widths)) + "  " + line[3])
-    print()
-    if known:
-        print(f"known failures: {known}")
+    passed, failed = report(rows, built, out, args.results)
     print(f"vregress: {passed} passed, {failed} failed, {time.time() - start:.0f} s")
-
-    if args.results:
-        with open(args.results, "w") as handle:
-            handle.write("tb_top\ttest\tseed\tresult\n")
-            for row in rows:
-                handle.write(f"{row['top']}\t{row['test']}\t{row['seed']}\t{row['result']}\n")
     return 1 if failed else 0
 
 
