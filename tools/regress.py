@@ -2,12 +2,11 @@
 # ============================================================================
 # regress.py : Poppy regression runner and result table
 # ============================================================================
-"""Run every line of a regression list on the simulator and judge the logs.
+"""Run every row of the regression lists on the simulator and judge the logs.
 
-List lines hold `<tb_top> <test> <seed> [xfail] [+RANDSTATE]`; `#` starts a comment. The
-testbench `tb` builds from dv/tb.f and `tb_X` from dv/unit/X/tb_X.f. Each
-testbench is built once (poppy sim --lint-only) and its tests then run
-together through poppy batch, which compiles once for all rows.
+Rows, file lists and verdicts are those of scripts/verdict.py. Each testbench
+is built once (poppy sim --lint-only) and its tests then run together through
+poppy batch, which compiles once for all rows.
 """
 
 import argparse
@@ -18,42 +17,8 @@ import subprocess
 import sys
 from pathlib import Path
 
-PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.M)
-FAIL_TEXT = re.compile(
-    r"TEST FAILED|^\s*(ERROR|FATAL|%Error|%Fatal)\b|\$error|assertion failed|Assertion failed",
-    re.M)
-METRIC = re.compile(r"^METRIC .*$", re.M)
-
-
-def parse_list(path):
-    entries = []
-    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        words = line.split()
-        flags = words[3:]
-        if len(words) < 3 or any(f not in ("xfail", "+RANDSTATE") for f in flags):
-            sys.exit(f"{path}:{number}: expected '<tb_top> <test> <seed> [xfail] [+RANDSTATE]'")
-        if not words[2].isdigit():
-            sys.exit(f"{path}:{number}: seed '{words[2]}' is not a number")
-        entries.append({
-            "top": words[0],
-            "test": words[1],
-            "seed": words[2],
-            "xfail": "xfail" in flags,
-            "randstate": "+RANDSTATE" in flags,
-        })
-    return entries
-
-
-def filelist_for(top):
-    if top == "tb":
-        return "dv/tb.f"
-    if top.startswith("tb_"):
-        unit = top[3:]
-        return f"dv/unit/{unit}/tb_{unit}.f"
-    return None
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "scripts"))
+from verdict import filelist_for, judge_log, listed_result, metrics, read_lists  # noqa: E402
 
 
 def run_group(top, entries, root, out, jobs, timeout):
@@ -129,17 +94,12 @@ def judge(entry):
     if not log.is_file():
         return "FAIL", "no log", []
     text = log.read_text(errors="replace")
-    metrics = METRIC.findall(text)
+    found = metrics(text)
     status = entry["status"]
     if status in ("BUILD-ERROR", "NO-FILELIST", "TIMEOUT", "NO-RECORD"):
-        return "FAIL", status.lower(), metrics
-    if status != "EXIT0":
-        return "FAIL", "exit status", metrics
-    if FAIL_TEXT.search(text):
-        return "FAIL", "error in log", metrics
-    if not PASS_LINE.search(text):
-        return "FAIL", "no TEST PASSED", metrics
-    return "PASS", "", metrics
+        return "FAIL", status.lower(), found
+    verdict, reason = judge_log(text, status == "EXIT0")
+    return verdict, reason, found
 
 
 def main():
@@ -157,13 +117,7 @@ def main():
         sys.exit("regress: the simulator (poppy) is not on PATH")
     root = Path(args.root).resolve()
     out = Path(args.out).resolve()
-    entries = []
-    for listing in args.list:
-        if not Path(listing).is_file():
-            sys.exit(f"regress: no regression list {listing}")
-        entries += parse_list(listing)
-    if not entries:
-        sys.exit(f"regress: {' '.join(args.list)} hold no test")
+    entries = read_lists(args.list, "regress")
 
     groups = {}
     for entry in entries:
@@ -177,10 +131,7 @@ def main():
     passed = 0
     for entry in entries:
         verdict, reason, metrics = judge(entry)
-        if entry["xfail"]:
-            result = "XPASS" if verdict == "PASS" else "KNOWN-FAIL"
-        else:
-            result = verdict
+        result = listed_result(entry, verdict)
         if result == "FAIL":
             failed += 1
         elif result in ("PASS", "XPASS"):
