@@ -16,6 +16,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import vregress  # noqa: E402
+from verdict import row_name  # noqa: E402
 
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 COVER_STATEMENT = re.compile(r"(?:\b(?P<label>\w+)\s*:\s*)?(?P<keyword>\bcover\s+property\b)")
@@ -26,6 +27,7 @@ GATED = ("line", "branch")
 # Only the RTL is instrumented. The checkers keep their cover properties,
 # which the tool records even where line coverage is off.
 UNCOVERED_SOURCES = ("dv/*", "rtl/sva/*", "rtl/macro_models/*")
+COVER_FOLDERS = ("rtl/sva", "dv/tb")
 
 
 # ----------------------------------------------------------------------------
@@ -43,14 +45,15 @@ def parse_waivers(path):
             sys.exit(f"{where}: expected five tab-separated fields")
         name, line, point, text, reason = (field.strip() for field in fields)
         kind, _, comment = point.partition(":")
-        if kind in ("cover", "file"):
+        if kind == "file":
             if line != "-":
-                sys.exit(f"{where}: a {kind} row takes '-' for its line")
+                sys.exit(f"{where}: a file row takes '-' for its line")
         elif kind in KINDS and line.isdigit():
             line = int(line)
         else:
+            # Every cover point of the test plan must be hit, so none is excluded
             sys.exit(f"{where}: point must be line, branch or expr (with an optional "
-                     f":comment) at a line number, or cover or file at '-'")
+                     f":comment) at a line number, or file at '-'")
         waivers.append({"where": where, "file": name, "line": line, "kind": kind,
                         "comment": comment, "text": text, "reason": reason,
                         "points": 0, "hit": 0, "moved": None})
@@ -68,9 +71,9 @@ def rtl_modules(filelist):
 
 
 def cover_statements(root):
-    """{(file, label): line} for every cover property under rtl/sva."""
+    """{(file, label): line} for every cover property of the checkers and testbench."""
     found = {}
-    for path in sorted((root / "rtl" / "sva").glob("*.sv")):
+    for path in sorted(path for folder in COVER_FOLDERS for path in (root / folder).rglob("*.sv")):
         text = path.read_text()
         for match in COVER_STATEMENT.finditer(text):
             line = text.count("\n", 0, match.start("keyword")) + 1
@@ -133,7 +136,7 @@ def counted(name):
 def place_waivers(waivers, root, problems):
     """Check each row's source text at its line; follow a line that moved."""
     for waiver in waivers:
-        if waiver["kind"] in ("cover", "file"):
+        if waiver["kind"] == "file":
             continue
         path = root / waiver["file"]
         if not path.is_file():
@@ -168,7 +171,7 @@ def summarize(points, root, waivers):
     covers = {}
     for (name, line, column, kind, comment), count in points.items():
         name = relative_name(name, root)
-        if kind == "user" and name and name.startswith("rtl/sva/"):
+        if kind == "user" and name and name.startswith(tuple(f"{f}/" for f in COVER_FOLDERS)):
             cover = covers.setdefault((name, comment), {"line": line, "count": 0})
             cover["count"] += count
             continue
@@ -214,20 +217,13 @@ def file_table(table):
     return lines, totals
 
 
-def cover_table(covers, waivers):
-    listed = {(w["file"], w["text"]): w for w in waivers if w["kind"] == "cover"}
+def cover_table(covers):
     lines = ["Cover points", "", f"{'file':28s} {'line':>5s}  {'cover point':28s} "
              f"{'hits':>10s}  state", "-" * 86]
     unhit = []
     for (name, label), cover in sorted(covers.items()):
-        waiver = listed.get((name, label))
-        if waiver:
-            waiver["points"] += 1
-            waiver["hit"] += cover["count"] > 0
         if cover["count"] > 0:
             state = "hit"
-        elif waiver:
-            state = "unhit, listed"
         else:
             state = "UNHIT"
             unhit.append(f"{name}:{cover['line']}: {label} never hit")
@@ -248,11 +244,26 @@ def waiver_table(waivers):
     return lines
 
 
+def covers_by_row(rows, root):
+    """Cover points each row hits, to choose the rows that reach them."""
+    lines = []
+    for row in rows:
+        if not row["data"]:
+            continue
+        points, _ = read_points(row["data"])
+        labels = sorted({comment for (name, _, _, kind, comment), count in points.items()
+                         if kind == "user" and count > 0 and
+                         (relative_name(name, root) or "").startswith(
+                             tuple(f"{f}/" for f in COVER_FOLDERS))})
+        lines.append(f"{row_name(row)}\t{' '.join(labels)}")
+    return lines
+
+
 def row_table(rows):
     lines = ["Rows not passing in this build", ""]
     for row in rows:
         if row["result"] not in ("PASS", "KNOWN-FAIL"):
-            lines.append(f"{vregress.row_name(row):50s} {row['result']}")
+            lines.append(f"{row_name(row):50s} {row['result']}")
     known = sum(row["result"] == "KNOWN-FAIL" for row in rows)
     lines.append(f"({known} rows marked xfail failed as listed; their coverage is counted)")
     return lines
@@ -268,6 +279,7 @@ def main():
     parser.add_argument("--rtl-list", default="rtl/lyr_pmc.f")
     parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--results", help="also write a tab-separated result table here")
     args = parser.parse_args()
 
     start = time.time()
@@ -278,6 +290,7 @@ def main():
         if shutil.which(tool) is None:
             sys.exit(f"coverage: {tool} is not on PATH")
     rows = vregress.read_rows(args.list)
+    order = [row_name(row) for row in rows]
     waivers = parse_waivers(args.waivers)
     problems = []
 
@@ -285,17 +298,20 @@ def main():
     config = write_config(out)
     built = vregress.build_and_run(rows, out, args, extra=[config],
                                    plusargs=["+verilator+coverage+file+{run_dir}/coverage.dat"])
+    rows.sort(key=lambda row: order.index(row_name(row)))
     for top, status in sorted(built.items()):
         if not status:
             problems.append(f"testbench {top} did not build, see {out / top / 'build.log'}")
-    ran = [row for row in rows if "result" in row]
+    ran = [row for row in rows if "run_dir" in row]
+    passed, failed = vregress.report(rows, built, out, args.results)
+    print(f"rows: {passed} passed, {failed} failed")
     for row in ran:
         row["data"] = row["run_dir"] / "coverage.dat"
         if not row["data"].is_file():
             row["data"] = None
-            problems.append(f"row {vregress.row_name(row)} wrote no coverage ({row['result']})")
+            problems.append(f"row {row_name(row)} wrote no coverage ({row['result']})")
         if row["result"] in ("FAIL", "TIMEOUT"):
-            problems.append(f"row {vregress.row_name(row)} {row['result']}, see "
+            problems.append(f"row {row_name(row)} {row['result']}, see "
                             f"{row['run_dir'] / 'log'}")
     run_seconds = time.time() - start
 
@@ -335,16 +351,13 @@ def main():
                             f"{args.minimum:.0f} %")
 
     # Cover points
-    lines, unhit = cover_table(covers, waivers)
+    lines, unhit = cover_table(covers)
     problems += unhit
     for (name, label), line in sorted(cover_statements(root).items()):
         if (name, label) not in covers:
             problems.append(f"{name}:{line}: cover point {label} is not in the database")
     for waiver in waivers:
-        if waiver["kind"] == "cover" and not waiver["points"]:
-            problems.append(f"{waiver['where']}: no cover point {waiver['text']} "
-                            f"in {waiver['file']}")
-        elif waiver["kind"] in KINDS and waiver["line"] and not waiver["points"]:
+        if waiver["kind"] in KINDS and waiver["line"] and not waiver["points"]:
             problems.append(f"{waiver['where']}: no {waiver['kind']} point at "
                             f"{waiver['file']}:{waiver['line']}")
 
@@ -356,6 +369,7 @@ def main():
     detail = [f"{name}:{line}: {kind} {comment}"
               for name in sorted(holes) for line, kind, comment in sorted(set(holes[name]))]
     (out / "holes.txt").write_text("\n".join(detail) + "\n")
+    (out / "covers_by_row.tsv").write_text("\n".join(covers_by_row(ran, root)) + "\n")
     print("\n".join(report))
 
     if problems:
