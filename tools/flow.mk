@@ -17,7 +17,7 @@ REQUIRE_TOOL = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found
 .PHONY: tools-check
 tools-check:
 	@status=0; \
-	  for tool in $(VERILATOR) $(SLANG) $(POPPY) $(GATESYN) $(PYTHON) yosys eqy; do \
+	  for tool in $(VERILATOR) verilator_coverage $(SLANG) $(POPPY) $(GATESYN) $(PYTHON) yosys sby eqy; do \
 	    if command -v $$tool >/dev/null 2>&1; then \
 	      echo "found $$tool: $$($$tool --version 2>&1 | head -1)"; \
 	    else \
@@ -76,21 +76,16 @@ VTEST_DIR      = $(BUILD)/vtest
 VTEST_LIST    ?= dv/vtest.list
 VTEST_TIMEOUT ?= 1800
 
-# Each testbench is built once and its rows run in parallel. Verilator runs at
-# -O0, which changes no behaviour and saves a minute per build, and the C++
-# compiler at -O1 except on the testbench's own largest files (see
-# scripts/vregress.py). Warnings stay visible but do not stop the build,
-# because lint already holds the design to -Wall.
-VTEST_FLAGS   ?= --main --exe --timing --assert -Wno-fatal -O0 --output-split 20000
-VTEST_CXX_OPT ?= -O1
-
+# The rows of CI run on the coverage build, so the same run gives their
+# verdicts and the coverage gate. See the coverage section for the flags.
 .PHONY: vtest-run
 vtest-run:
 	$(call REQUIRE_TOOL,$(VERILATOR))
-	@mkdir -p $(VTEST_DIR)
-	$(PYTHON) scripts/vregress.py $(foreach l,$(VTEST_LIST),--list $(l)) --build $(VTEST_DIR) \
+	$(call REQUIRE_TOOL,verilator_coverage)
+	$(PYTHON) scripts/coverage.py $(foreach l,$(VTEST_LIST),--list $(l)) --build $(VTEST_DIR) \
 	  --jobs $(JOBS) --timeout $(VTEST_TIMEOUT) --verilator $(VERILATOR) \
-	  --build-flags "$(VTEST_FLAGS)" --cxx-opt="$(VTEST_CXX_OPT)" --results $(VTEST_DIR)/results.tsv
+	  --coverage-tool verilator_coverage --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" \
+	  --rtl-list $(RTL_F) --results $(VTEST_DIR)/results.tsv
 
 # ----------------------------------------------------------------------------
 # Elaboration checks: gatesyn lint under the chip rules
@@ -140,10 +135,12 @@ synth-run:
 # ----------------------------------------------------------------------------
 COV_DIR      = $(BUILD)/cov
 COV_TIMEOUT ?= 3600
+
 # Verilator itself runs at -O0, which changes no coverage point and saves a
 # minute per build. The C++ compiler runs at -O1, which runs the rows about
-# three times faster than -O0; the script keeps the testbench's largest files
-# at -O0, because they alone take over nine minutes at -O1.
+# three times faster than -O0. The script keeps the testbench's largest files
+# at -O0, because they alone take over nine minutes at -O1. Warnings stay
+# visible but do not stop the build, because lint holds the design to -Wall.
 COV_FLAGS   ?= --main --exe --timing --assert -Wno-fatal --coverage-line --coverage-expr \
                --coverage-user -O0 --output-split 20000
 COV_CXX_OPT ?= -O1
@@ -154,4 +151,5 @@ coverage-run:
 	$(call REQUIRE_TOOL,verilator_coverage)
 	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST),--list $(l)) --build $(COV_DIR) --jobs $(JOBS) \
 	  --timeout $(COV_TIMEOUT) --verilator $(VERILATOR) --coverage-tool verilator_coverage \
-	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --rtl-list $(RTL_F)
+	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --rtl-list $(RTL_F) \
+	  --results $(COV_DIR)/results.tsv
