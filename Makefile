@@ -42,16 +42,26 @@ include tools/pnr.mk
 
 all: lint test elab
 
-# The checks of CI. The two simulators run side by side, and so do the
-# mutants and the proofs, because the Verilator build, the longest mutant
-# proof and the tail of each run would otherwise leave cores idle.
+# ----------------------------------------------------------------------------
+# CI checks
+# ----------------------------------------------------------------------------
+# After lint and elaboration the two simulators, the mutants and the proofs
+# all start at once and share the cores. On two cores no stage then waits for
+# the tail of another, and the Verilator build overlaps the simulator rows.
+HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 MUTANT_JOBS ?= $(JOBS)
-HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+FORMAL_JOBS ?= $(JOBS)
+
+# Wall-clock limits of CI, which only stop a run that hangs. On a loaded
+# machine a voltage_first proof took 96 s of CPU and over six minutes of wall
+# time, past the 420 s a proof gets outside CI. CI therefore gives each proof
+# and each mutant proof 30 minutes and each mutant's test 15 minutes.
+CHECK_LIMITS = FORMAL_TIMEOUT=1800 MUTANT_TIMEOUT=900 MUTANT_PROOF_TIMEOUT=1800
 
 check:
 	$(MAKE) --no-print-directory lint elab
-	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory -j2 -Otarget mutants formal MUTANT_JOBS=$(HALF_JOBS)
+	$(MAKE) --no-print-directory -j4 -Otarget regress vtest mutants formal \
+	  MUTANT_JOBS=$(HALF_JOBS) FORMAL_JOBS=$(HALF_JOBS) $(CHECK_LIMITS)
 
 lint: lint-verilator lint-slang
 
@@ -79,9 +89,13 @@ mutant-prune:
 	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
 	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --prune
 
+MUTANT_TIMEOUT       ?= 600
+MUTANT_PROOF_TIMEOUT ?= 1800
+
 mutants:
 	$(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVE) \
-	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	  --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT)
 
 # Climber optimum table, regenerated after a change to a climb scenario
 .PHONY: optimum
@@ -89,11 +103,13 @@ optimum:
 	$(PYTHON) dv/tests/cases/climb_optimum.py
 
 # Proofs, one SymbiYosys task per row of the proof list
-FORMAL_LIST ?= formal/properties.list
+FORMAL_LIST    ?= formal/properties.list
+FORMAL_TIMEOUT ?= 420
 
 .PHONY: formal
 formal:
-	$(PYTHON) scripts/formal.py --table $(FORMAL_LIST) --build $(BUILD)/formal --jobs $(JOBS)
+	$(PYTHON) scripts/formal.py --table $(FORMAL_LIST) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)
