@@ -77,14 +77,18 @@ VTEST_LIST    ?= dv/vtest.list
 VTEST_TIMEOUT ?= 1800
 
 # The rows of CI run on the coverage build, so the same run gives their
-# verdicts and the coverage gate. See the coverage section for the flags.
+# verdicts and the coverage gate. Expression coverage is left out here,
+# because it is not gated and holds more than half of the points, which every
+# row then counts.
+VTEST_FLAGS ?= $(filter-out --coverage-expr,$(COV_FLAGS))
+
 .PHONY: vtest-run
 vtest-run:
 	$(call REQUIRE_TOOL,$(VERILATOR))
 	$(call REQUIRE_TOOL,verilator_coverage)
 	$(PYTHON) scripts/coverage.py $(foreach l,$(VTEST_LIST),--list $(l)) --build $(VTEST_DIR) \
 	  --jobs $(JOBS) --timeout $(VTEST_TIMEOUT) --verilator $(VERILATOR) \
-	  --coverage-tool verilator_coverage --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" \
+	  --coverage-tool verilator_coverage --build-flags "$(VTEST_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" \
 	  --rtl-list $(RTL_F) --results $(VTEST_DIR)/results.tsv
 
 # ----------------------------------------------------------------------------
