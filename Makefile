@@ -46,9 +46,11 @@ all: lint test elab
 # CI checks
 # ----------------------------------------------------------------------------
 # After lint and elaboration the two simulators, the mutants and the proofs
-# all start at once and share the cores. On two cores no stage then waits for
-# the tail of another, and the Verilator build overlaps the simulator rows.
-HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+# all start at once and share the cores, so no stage waits for the tail of
+# another. The mutants and proofs take at least two jobs each, because on two
+# cores a stage with one job would keep the other core idle once the
+# simulators end.
+HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
 MUTANT_JOBS ?= $(JOBS)
 FORMAL_JOBS ?= $(JOBS)
 
