@@ -23,7 +23,10 @@ rtl/lyr_regs_shadow.sv
 rtl/lyr_regs_tables.sv
 rtl/lyr_regs.sv
 rtl/lyr_telem.sv
+rtl/lyr_limit_pkg.sv
 rtl/lyr_limit_lambda.sv
+rtl/lyr_limit_window.sv
+rtl/lyr_limit_ceiling.sv
 rtl/lyr_limit.sv
 rtl/lyr_arb.sv
 rtl/lyr_dvfs_ctrl.sv
@@ -37,6 +40,8 @@ rtl/lyr_proxy_cal.sv
 rtl/lyr_proxy_event.sv
 rtl/lyr_proxy_est.sv
 rtl/lyr_proxy_mul.sv
+rtl/lyr_proxy_round.sv
+rtl/lyr_proxy_power.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv
