@@ -107,14 +107,12 @@ module lyr_climb_budget
   localparam int unsigned LEVEL_BASE = 22;
   localparam logic [POST_W-1:0] POST_LAST   = POST_W'(160);
   localparam logic [WAIT_W-1:0] WAIT_LAST   = '1;
-  localparam logic [15:0]       SAT16       = 16'hFFFF;
   // verilog_format: on
 
   typedef logic signed [SUM_W-1:0] gsum_t;
   typedef logic signed [HEAD_W-1:0] head_t;
 
   // Register enables
-  logic                               en_limits;
   logic                               en_prep;
   logic                               en_wait;
   logic                               en_post;
@@ -125,111 +123,35 @@ module lyr_climb_budget
   logic                               en_members;
 
   // ==========================================================================
-  // Usable entries, sampled at the pair tick
-  // ==========================================================================
-  logic   [  VF_ENTRIES-1:0]          usable_q;
-  logic   [    VF_IDX_W-1:0]          top_entry_q;
-  vcode_t                             guard_q;
-
-  // ==========================================================================
   // Values of the pair tick
   // ==========================================================================
-  logic   [            15:0]          limit_guard_q;
-  logic   [            15:0]          power_now_q;
-  fcode_t                             held_top_q;
+  logic   [      15:0] limit_guard_q;
+  logic   [      15:0] power_now_q;
+  fcode_t              held_top_q;
+  logic   [VF_ENTRIES-1:0] usable_q;
+  logic   [  VF_IDX_W-1:0] top_entry_q;
+  vcode_t              guard_q;
 
-  logic   [ NUM_WINDOWS-1:0][PWR_W:0] limit_less_guard;
-  logic   [ NUM_WINDOWS-1:0][   15:0] room_now;
-  logic   [ NUM_WINDOWS-1:0][   15:0] room_q;
-  logic   [            15:0]          limit_guard;
-  logic                               first_q;
-  logic                               en_first;
-  logic                               en_room;
-  fcode_t                             held_now;
-  logic   [       FCODE_W:0]          low_room;
-  fcode_t [NUM_CLUSTERS-1:0]          faulted_held;
-  fcode_t                             held_max;
-  logic   [  VF_ENTRIES-1:0]          usable_now;
-  logic   [    VF_IDX_W-1:0]          top_entry_now;
+  lyr_climb_tick u_tick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .first           (first),
+      .vf              (vf),
+      .ll_guard        (ll_guard),
+      .delta_code      (delta_code),
+      .limit           (limit),
+      .limit_guard_band(limit_guard_band),
+      .total_pwr       (total_pwr),
+      .clk_fault       (clk_fault),
+      .fcode_held      (fcode_held),
+      .limit_room      (limit_guard_q),
+      .power_now       (power_now_q),
+      .held_top        (held_top_q),
+      .usable          (usable_q),
+      .top_entry       (top_entry_q),
+      .guard           (guard_q)
+  );
 
-  always_comb begin
-    for (int w = 0; w < NUM_WINDOWS; w++) begin
-      limit_less_guard[w] = {1'b0, limit[w]} - (PWR_W + 1)'(limit_guard_band[w]);
-      if (limit_less_guard[w][PWR_W]) begin
-        room_now[w] = '0;
-      end else if (limit_less_guard[w][PWR_W-1:0] > PWR_W'(SAT16)) begin
-        room_now[w] = SAT16;
-      end else begin
-        room_now[w] = limit_less_guard[w][15:0];
-      end
-    end
-
-    // The smallest room of the three windows, one cycle later
-    limit_guard = room_q[0];
-    for (int w = 1; w < NUM_WINDOWS; w++) begin
-      if (room_q[w] < limit_guard) begin
-        limit_guard = room_q[w];
-      end
-    end
-
-    // The pair's floor leaves room for the perturbation above F_LO, so that a
-    // one-code entry 0 cannot hold every cluster without a gap
-    low_room = {1'b0, (vf[0].fcode == '0) ? FCODE_W'(1) : vf[0].fcode} + (FCODE_W + 1)'(delta_code);
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      faulted_held[c] = clk_fault[c] ? fcode_held[c] : '0;
-    end
-    held_max = max_of_eight(faulted_held);
-    held_now = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
-    if (held_max > held_now) begin
-      held_now = held_max;
-    end
-
-    top_entry_now = '0;
-    for (int i = 0; i < VF_ENTRIES; i++) begin
-      usable_now[i] = ({1'b0, vf[i].vcode} + {1'b0, ll_guard}) <= 9'd255;
-      if (usable_now[i]) begin
-        top_entry_now = VF_IDX_W'(i);
-      end
-    end
-  end
-
-  assign en_limits = first;
-  assign en_first  = first || first_q;
-  assign en_room   = first_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first_q <= 1'b0;
-    end else if (en_first) begin
-      first_q <= first;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit_guard_q <= '0;
-    end else if (en_room) begin
-      limit_guard_q <= limit_guard;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      room_q      <= '0;
-      power_now_q <= '0;
-      held_top_q  <= '0;
-      usable_q    <= '0;
-      top_entry_q <= '0;
-      guard_q     <= '0;
-    end else if (en_limits) begin
-      room_q      <= room_now;
-      power_now_q <= (total_pwr > PWR_W'(SAT16)) ? SAT16 : total_pwr[15:0];
-      held_top_q  <= held_now;
-      usable_q    <= usable_now;
-      top_entry_q <= top_entry_now;
-      guard_q     <= ll_guard;
-    end
-  end
 
   // ==========================================================================
   // Schedule: five set-up cycles, the wait for the estimates, then 160 slots
@@ -446,256 +368,60 @@ module lyr_climb_budget
   end
 
   // ==========================================================================
-  // Estimates
+  // Headroom, rail weight and current term
   // ==========================================================================
-  pwr_t [1:0] rail_q;
-  logic       present_q;
-  logic       en_rail;
+  logic                present_q;
+  logic  [       15:0] rail_diff_q;
+  logic  [       15:0] rail_cost_q;
+  logic  [ PSUM_W-1:0] rail_weight_q;
+  logic  [   PSUM_W:0] weight_band_q;
+  head_t               headroom_q;
+  sample_t             voltage_q;
+  sample_t             current_q;
+  sample_t             limit_current_q;
+  logic  [ GAIN_W-1:0] gain_q;
+  logic  [       15:0] current_room_q;
+  logic  [       15:0] volt_room_q;
 
-  assign en_rail = taken;
+  lyr_climb_headroom #(
+      .PROD_W(PROD_W),
+      .PSUM_W(PSUM_W),
+      .SLOT_W(SLOT_W),
+      .HEAD_W(HEAD_W)
+  ) u_headroom (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .first           (first),
+      .taken           (taken),
+      .post_on         (post_q),
+      .slot            (post_count_q),
+      .cfg_p_shift     (cfg_p_shift),
+      .cfg_lambda_shift(cfg_lambda_shift),
+      .cfg_dead_band   (cfg_dead_band),
+      .est_valid       (est_valid),
+      .est_rail        (est_rail),
+      .total_sum       (total_sum),
+      .current_sum     (current_sum),
+      .voltage_now     (voltage_now),
+      .current_now     (current_now),
+      .current_stale   (current_stale),
+      .current_limit   (current_limit),
+      .compute_gain    (compute_gain),
+      .product         (product),
+      .present         (present_q),
+      .rail_diff       (rail_diff_q),
+      .rail_cost       (rail_cost_q),
+      .rail_weight     (rail_weight_q),
+      .weight_band     (weight_band_q),
+      .headroom        (headroom_q),
+      .voltage         (voltage_q),
+      .current         (current_q),
+      .limit_current   (limit_current_q),
+      .gain            (gain_q),
+      .current_room    (current_room_q),
+      .voltage_room    (volt_room_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_q    <= '0;
-      present_q <= 1'b0;
-    end else if (en_rail) begin
-      rail_q    <= est_valid ? est_rail : '0;
-      present_q <= est_valid;
-    end
-  end
-
-  // ==========================================================================
-  // Headroom and the rail's weight
-  // ==========================================================================
-  logic  [      15:0] rail_diff_q;
-  logic  [  PSUM_W:0] total_pair_q;
-  logic  [PSUM_W-1:0] mean_q;
-  logic  [      15:0] rail_cost_q;
-  logic  [PSUM_W-1:0] allowed_q;
-  logic  [PSUM_W-1:0] latest_q;
-  logic  [PSUM_W-1:0] rail_weight_q;
-  logic  [PSUM_W-1:0] present_pwr_q;
-  head_t              headroom_q;
-  logic  [  PSUM_W:0] weight_band_q;
-  logic               en_diff;
-  logic               en_mean;
-  logic               en_rail_cost;
-  logic               en_allowed;
-  logic               en_latest;
-  logic               en_weight;
-  logic               en_head;
-  logic  [      15:0] current_term_q;
-  logic               current_binds;
-  logic               en_current_min;
-
-  logic  [   PWR_W:0] rail_delta;
-  logic  [PROD_W-1:0] shifted;
-
-  assign rail_delta   = {1'b0, rail_q[1]} - {1'b0, rail_q[0]};
-  assign shifted      = product >> cfg_p_shift;
-  assign en_diff      = at_post(post_q, post_count_q, 1);
-  assign en_mean      = at_post(post_q, post_count_q, 2);
-  assign en_rail_cost = at_post(post_q, post_count_q, 4);
-  assign en_allowed   = at_post(post_q, post_count_q, 5);
-  assign en_latest    = at_post(post_q, post_count_q, 6);
-  assign en_weight    = at_post(post_q, post_count_q, 7);
-  assign en_head      = at_post(post_q, post_count_q, 8) || en_current_min;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_diff_q  <= '0;
-      total_pair_q <= '0;
-    end else if (en_diff) begin
-      if (rail_delta[PWR_W]) begin
-        rail_diff_q <= ((-rail_delta) > (PWR_W + 1)'(SAT16)) ? SAT16 : 16'((-rail_delta));
-      end else begin
-        rail_diff_q <= (rail_delta > (PWR_W + 1)'(SAT16)) ? SAT16 : rail_delta[15:0];
-      end
-      total_pair_q <= {1'b0, total_sum[0]} + {1'b0, total_sum[1]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mean_q <= '0;
-    end else if (en_mean) begin
-      mean_q <= PSUM_W'(total_pair_q >> (7'd1 + 7'(cfg_p_shift)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_cost_q <= '0;
-    end else if (en_rail_cost) begin
-      rail_cost_q <= (shifted > PROD_W'(SAT16)) ? SAT16 : shifted[15:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      allowed_q <= '0;
-    end else if (en_allowed) begin
-      allowed_q <= shifted;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      latest_q <= '0;
-    end else if (en_latest) begin
-      latest_q <= shifted;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_weight_q <= '0;
-      present_pwr_q <= '0;
-    end else if (en_weight) begin
-      rail_weight_q <= product >> cfg_lambda_shift;
-      present_pwr_q <= (latest_q > mean_q) ? latest_q : mean_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      headroom_q    <= '0;
-      weight_band_q <= '0;
-    end else if (en_current_min) begin
-      if (current_binds) begin
-        headroom_q <= head_t'({1'b0, current_term_q});
-      end
-    end else if (en_head) begin
-      headroom_q    <= head_t'({1'b0, allowed_q}) - head_t'({1'b0, present_pwr_q});
-      weight_band_q <= {1'b0, rail_weight_q} + (PSUM_W + 1)'(cfg_dead_band);
-    end
-  end
-
-  // ==========================================================================
-  // Current term of the headroom: slots 6 to 22
-  // ==========================================================================
-  // The compute current limit less the present current, both times n, in the
-  // power unit at the present compute voltage, as the telemetry forms a rail
-  // power. Stale telemetry holds old samples, so the term is left out then.
-  localparam int unsigned IN_W = SAMPLE_W + COUNT_W;
-
-  sample_t              voltage_q;
-  sample_t              current_q;
-  sample_t              limit_current_q;
-  logic [GAIN_W-1:0]    gain_q;
-  logic                 stale_q;
-  logic [     IN_W-1:0] limit_n_q;
-  logic [     IN_W-1:0] latest_n_q;
-  logic [         15:0] current_room_q;
-  logic [         15:0] volt_room_q;
-  logic [       IN_W:0] pair_total;
-  logic [     IN_W-1:0] current_pair_q;
-  logic [     IN_W-1:0] current_present_q;
-  logic [   PROD_W-1:0] volt_room;
-  logic [         15:0] term_shifted;
-  logic                 en_current_in;
-  logic                 en_limit_n;
-  logic                 en_latest_n;
-  logic                 en_current_pair;
-  logic                 en_current_present;
-  logic                 en_current_room;
-  logic                 en_volt_room;
-  logic                 en_current_term;
-
-  assign en_current_in   = en_limits;
-  assign en_limit_n      = at_post(post_q, post_count_q, 8);
-  assign en_latest_n     = at_post(post_q, post_count_q, 9);
-  assign en_current_pair = at_post(post_q, post_count_q, 10);
-  assign en_current_present = at_post(post_q, post_count_q, 11);
-  assign en_current_room = at_post(post_q, post_count_q, 12);
-  assign en_volt_room    = at_post(post_q, post_count_q, 18);
-  assign en_current_term = at_post(post_q, post_count_q, 21);
-  assign en_current_min  = at_post(post_q, post_count_q, 22);
-
-  assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
-  assign volt_room       = product >> 8;
-  assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
-  assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      voltage_q       <= '0;
-      current_q       <= '0;
-      limit_current_q <= '0;
-      gain_q          <= '0;
-      stale_q         <= 1'b0;
-    end else if (en_current_in) begin
-      voltage_q       <= voltage_now;
-      current_q       <= current_now;
-      limit_current_q <= current_limit;
-      gain_q          <= compute_gain;
-      stale_q         <= current_stale;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit_n_q <= '0;
-    end else if (en_limit_n) begin
-      limit_n_q <= IN_W'(product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      latest_n_q <= '0;
-    end else if (en_latest_n) begin
-      latest_n_q <= IN_W'(product);
-    end
-  end
-
-  // The pair's mean, the present current and the room take a slot each to
-  // keep the 28-bit adds and compares apart
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      current_pair_q <= '0;
-    end else if (en_current_pair) begin
-      current_pair_q <= IN_W'(pair_total >> 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      current_present_q <= '0;
-    end else if (en_current_present) begin
-      current_present_q <= (current_pair_q > latest_n_q) ? current_pair_q : latest_n_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      current_room_q <= '0;
-    end else if (en_current_room) begin
-      if (limit_n_q <= current_present_q) begin
-        current_room_q <= '0;
-      end else if ((limit_n_q - current_present_q) > IN_W'(SAT16)) begin
-        current_room_q <= SAT16;
-      end else begin
-        current_room_q <= 16'(limit_n_q - current_present_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      volt_room_q <= '0;
-    end else if (en_volt_room) begin
-      volt_room_q <= (volt_room > PROD_W'(SAT16)) ? SAT16 : volt_room[15:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      current_term_q <= '0;
-    end else if (en_current_term) begin
-      current_term_q <= term_shifted;
-    end
-  end
 
   // ==========================================================================
   // Crossing gain: slots 8 to 15 select, 10 to 17 add
@@ -889,61 +615,27 @@ module lyr_climb_budget
   end
 
   // ==========================================================================
-  // δ of the next pair: slots 1, 2, 17 and 19
+  // δ of the next pair
   // ==========================================================================
-  logic [15:0]                   spread_q;
-  logic [19:0]                   spread_delta_q;
-  logic [ 1:0][CLIMB_COST_W+2:0] spread_sum_q;
-  logic [ 1:0][CLIMB_COST_W+2:0] spread_sum;
-  logic                          en_spread_sum;
-  logic                          en_spread;
-  logic                          en_spread_delta;
+  logic [15:0] spread_q;
+  logic [19:0] spread_delta_q;
 
-  assign delta_code      = (cfg_delta == '0) ? 4'd1 : cfg_delta;
-  assign en_spread_sum   = at_post(post_q, post_count_q, 1);
-  assign en_spread       = at_post(post_q, post_count_q, 2);
-  assign en_spread_delta = at_post(post_q, post_count_q, 19);
+  lyr_climb_delta #(
+      .SLOT_W(SLOT_W)
+  ) u_delta (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .post_on     (post_q),
+      .slot        (post_count_q),
+      .cfg_delta   (cfg_delta),
+      .cost        (cost),
+      .sign_next   (sign_next),
+      .product     (product[19:0]),
+      .delta_code  (delta_code),
+      .spread      (spread_q),
+      .spread_delta(spread_delta_q)
+  );
 
-  // Sums of the costs of the clusters that go up in each half, as trees
-  logic [NUM_CLUSTERS-1:0][CLIMB_COST_W-1:0] cost_up;
-  logic [NUM_CLUSTERS-1:0][CLIMB_COST_W-1:0] cost_down;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cost_up[c]   = sign_next[c] ? cost[c] : '0;
-      cost_down[c] = sign_next[c] ? '0 : cost[c];
-    end
-    spread_sum[0] = sum_of_eight(cost_up);
-    spread_sum[1] = sum_of_eight(cost_down);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spread_sum_q <= '0;
-    end else if (en_spread_sum) begin
-      spread_sum_q <= spread_sum;
-    end
-  end
-
-  logic [CLIMB_COST_W+2:0] spread_max;
-
-  assign spread_max = (spread_sum_q[0] > spread_sum_q[1]) ? spread_sum_q[0] : spread_sum_q[1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spread_q <= '0;
-    end else if (en_spread) begin
-      spread_q <= (spread_max > (CLIMB_COST_W + 3)'(SAT16)) ? SAT16 : spread_max[15:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spread_delta_q <= '0;
-    end else if (en_spread_delta) begin
-      spread_delta_q <= product[19:0];
-    end
-  end
 
   // ==========================================================================
   // Outcome

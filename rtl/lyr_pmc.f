@@ -49,6 +49,9 @@ rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
 rtl/lyr_climb_grad.sv
 rtl/lyr_climb_level.sv
+rtl/lyr_climb_tick.sv
+rtl/lyr_climb_headroom.sv
+rtl/lyr_climb_delta.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
 rtl/lyr_climb.sv
