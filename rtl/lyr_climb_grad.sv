@@ -91,14 +91,12 @@ module lyr_climb_grad
   localparam int unsigned      MANT_W     = 15;
   localparam int unsigned      ERR_W      = GRAD_W + 1;
   localparam int unsigned      RULE_W     = PROD_W + 2;
-  localparam int unsigned      ELAS_W     = PROD_W + 1;
   localparam int unsigned      KAPPA_F_W  = 13;
   // verilog_format: on
 
   typedef logic [MANT_W-1:0] mant_t;
   typedef logic [NORM_W-1:0] norm_t;
   typedef logic signed [RULE_W-1:0] rule_t;
-  typedef logic signed [PROD_W:0] term_t;
   typedef logic [RECIP_W-1:0] recip_t;
 
   // Register enable of the limits
@@ -227,13 +225,6 @@ module lyr_climb_grad
 
   function automatic logic [GRAD_W-1:0] magnitude(input grad_t value);
     return value[GRAD_W-1] ? GRAD_W'(-value) : value;
-  endfunction
-
-  // A product with a sign, ready to be added
-  function automatic term_t signed_term(input logic negative, input logic [PROD_W-1:0] value);
-    term_t term;
-    term = $signed({1'b0, value});
-    return negative ? -term : term;
   endfunction
 
   // ==========================================================================
@@ -395,162 +386,49 @@ module lyr_climb_grad
   end
 
   // ==========================================================================
-  // Slots 9 to 21: products of the step rule, each two slots after its operands
+  // Slots 9 to 21: products of the step rule
   // ==========================================================================
-  term_t                       cap_term_raw_q;
-  term_t                       cap_term_filt_q;
   rule_t                       x_raw_q;
   rule_t                       x_filt_q;
-  logic                        cap_rule_q;
-  term_t                       eff_t_raw_q;
-  term_t                       eff_p_raw_q;
-  term_t                       eff_t_filt_q;
-  term_t                       eff_p_filt_q;
   rule_t                       y_raw_q;
   rule_t                       y_filt_q;
+  logic                        cap_rule_q;
   rule_t                       eff_band_q;
   rule_t                       cap_band_neg_q;
   rule_t                       eff_band_neg_q;
-  logic signed [   ELAS_W-1:0] elas_left_q;
-  logic        [KAPPA_F_W-1:0] kappa_f_q;
   logic                        elastic_low_q;
+  logic        [KAPPA_F_W-1:0] kappa_f_q;
 
-  // Slots 9 and 10: lambda * G_P with its sign
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cap_term_raw_q <= '0;
-    end else if (at(grad_state, 9)) begin
-      cap_term_raw_q <= signed_term(!gp_raw_q[GRAD_W-1], product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cap_term_filt_q <= '0;
-    end else if (at(grad_state, 10)) begin
-      cap_term_filt_q <= signed_term(!gp_new_q[GRAD_W-1], product);
-    end
-  end
-
-  // Slots 10 and 11: cap rule, G_T * 2^L - lambda * G_P
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      x_raw_q <= '0;
-    end else if (at(grad_state, 10)) begin
-      x_raw_q <= left_raw_q + RULE_W'(cap_term_raw_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      x_filt_q <= '0;
-    end else if (at(grad_state, 11)) begin
-      x_filt_q <= left_filt_q + RULE_W'(cap_term_filt_q);
-    end
-  end
-
-  // Slot 11: lambda against the pair's throughput per watt
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cap_rule_q <= 1'b0;
-    end else if (at(grad_state, 11)) begin
-      cap_rule_q <= product >= (PROD_W'(te_q) << cfg_lambda_shift);
-    end
-  end
-
-  // Slots 12 to 16: G_T * P - G_P * T, raw then filtered
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eff_t_raw_q <= '0;
-    end else if (at(grad_state, 12)) begin
-      eff_t_raw_q <= signed_term(gt_raw_q[GRAD_W-1], product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eff_p_raw_q <= '0;
-    end else if (at(grad_state, 13)) begin
-      eff_p_raw_q <= signed_term(!gp_raw_q[GRAD_W-1], product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eff_t_filt_q <= '0;
-    end else if (at(grad_state, 14)) begin
-      eff_t_filt_q <= signed_term(gt_new_q[GRAD_W-1], product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eff_p_filt_q <= '0;
-    end else if (at(grad_state, 15)) begin
-      eff_p_filt_q <= signed_term(!gp_new_q[GRAD_W-1], product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      y_raw_q <= '0;
-    end else if (at(grad_state, 14)) begin
-      y_raw_q <= RULE_W'(eff_t_raw_q) + RULE_W'(eff_p_raw_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      y_filt_q <= '0;
-    end else if (at(grad_state, 16)) begin
-      y_filt_q <= RULE_W'(eff_t_filt_q) + RULE_W'(eff_p_filt_q);
-    end
-  end
-
-  // Slots 16 and 17: dead bands and their negatives
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eff_band_q <= '0;
-    end else if (at(grad_state, 16)) begin
-      eff_band_q <= RULE_W'($signed({1'b0, product}));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cap_band_neg_q <= '0;
-      eff_band_neg_q <= '0;
-    end else if (at(grad_state, 17)) begin
-      cap_band_neg_q <= -cap_band_q;
-      eff_band_neg_q <= -eff_band_q;
-    end
-  end
-
-  // Slots 17, 18 and 21: elasticity against kappa
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      elas_left_q <= '0;
-    end else if (at(grad_state, 17)) begin
-      elas_left_q <= dm_q[GRAD_W-1] ? -$signed({1'b0, product << 6}) :
-          $signed({1'b0, product << 6});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kappa_f_q <= '0;
-    end else if (at(grad_state, 18)) begin
-      kappa_f_q <= KAPPA_F_W'(product);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      elastic_low_q <= 1'b0;
-    end else if (at(grad_state, 21)) begin
-      elastic_low_q <= elas_left_q < $signed({1'b0, product});
-    end
-  end
+  lyr_climb_rule #(
+      .PROD_W(PROD_W),
+      .MANT_W(MANT_W),
+      .RULE_W(RULE_W)
+  ) u_rule (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .grad_state      (grad_state),
+      .product         (product),
+      .cfg_lambda_shift(cfg_lambda_shift),
+      .gt_raw_sign     (gt_raw_q[GRAD_W-1]),
+      .gp_raw_sign     (gp_raw_q[GRAD_W-1]),
+      .gt_new_sign     (gt_new_q[GRAD_W-1]),
+      .gp_new_sign     (gp_new_q[GRAD_W-1]),
+      .dm_sign         (dm_q[GRAD_W-1]),
+      .te              (te_q),
+      .left_raw        (left_raw_q),
+      .left_filt       (left_filt_q),
+      .cap_band        (cap_band_q),
+      .x_raw           (x_raw_q),
+      .x_filt          (x_filt_q),
+      .y_raw           (y_raw_q),
+      .y_filt          (y_filt_q),
+      .cap_rule        (cap_rule_q),
+      .eff_band        (eff_band_q),
+      .cap_band_neg    (cap_band_neg_q),
+      .eff_band_neg    (eff_band_neg_q),
+      .elastic_low     (elastic_low_q),
+      .kappa_f         (kappa_f_q)
+  );
 
   // ==========================================================================
   // Slots 22 and 23: cost and gain per code

@@ -47,6 +47,7 @@ rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
+rtl/lyr_climb_rule.sv
 rtl/lyr_climb_grad.sv
 rtl/lyr_climb_level.sv
 rtl/lyr_climb_tick.sv
