@@ -55,6 +55,7 @@ rtl/lyr_climb_headroom.sv
 rtl/lyr_climb_delta.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
+rtl/lyr_climb_status.sv
 rtl/lyr_climb.sv
 rtl/lyr_therm_sensor.sv
 rtl/lyr_therm_zone.sv
