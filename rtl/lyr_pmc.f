@@ -47,10 +47,15 @@ rtl/lyr_climb_pkg.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
+rtl/lyr_climb_rule.sv
 rtl/lyr_climb_grad.sv
 rtl/lyr_climb_level.sv
+rtl/lyr_climb_tick.sv
+rtl/lyr_climb_headroom.sv
+rtl/lyr_climb_delta.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
+rtl/lyr_climb_status.sv
 rtl/lyr_climb.sv
 rtl/lyr_therm_sensor.sv
 rtl/lyr_therm_zone.sv
