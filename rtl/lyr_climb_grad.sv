@@ -628,6 +628,7 @@ module lyr_climb_grad
       .effic       (effic),
       .step_min    (step_min),
       .step_max    (step_max),
+      .delta       (delta),
       .end_commit  (end_commit),
       .x_raw       (x_raw_q),
       .x_filt      (x_filt_q),

@@ -25,6 +25,7 @@ module lyr_climb_step
     input logic       effic,
     input logic [3:0] step_min,
     input logic [3:0] step_max,
+    input logic [3:0] delta,
     input logic       end_commit,
 
     // Rule terms of the present cluster
@@ -71,6 +72,8 @@ module lyr_climb_step
   // --------------------------------------------------------------------------
   // verilog_format: off
   localparam int unsigned BASE_W     = FCODE_W + 2;
+  localparam int unsigned KNEE_W     = FCODE_W + REF_W;
+  localparam int unsigned KNEE_LOW_W = 32;
   localparam logic [4:0]  SLOT_WRITE = 5'd31;
   // verilog_format: on
 
@@ -194,14 +197,92 @@ module lyr_climb_step
     end
   end
 
-  // Slot 26: move in codes. Slot 27: in energy-efficiency mode a step down
-  // stops at the cluster's knee floor, the base that its last forced step up
-  // reached, so that the cluster parks above its knee instead of cycling.
-  fcode_t [NUM_CLUSTERS-1:0] floor_q;
-  fcode_t                    floor_room;
-  logic                      en_move;
+  // ==========================================================================
+  // Slots 23 to 27: knee floor that follows a falling knee
+  // ==========================================================================
+  fcode_t [NUM_CLUSTERS-1:0]            floor_q;
+  logic   [NUM_CLUSTERS-1:0][REF_W-1:0] knee_t_q;
+  logic   [NUM_CLUSTERS-1:0]            knee_t_valid_q;
+  fcode_t                               floor_less_q;
+  logic                                 floor_above_q;
+  logic   [      KNEE_W-1:0]            knee_left_q;
+  logic   [      KNEE_W-1:0]            knee_right_q;
+  logic                                 knee_low_ge_q;
+  logic                                 knee_high_gt_q;
+  logic                                 knee_high_eq_q;
+  logic   [      KNEE_W-1:0]            knee_product;
+  logic                                 at_floor;
+  logic                                 knee_seed;
+  logic                                 knee_lower;
 
-  assign floor_room = (base_now > floor_q[cl]) ? base_now - floor_q[cl] : '0;
+  // Slot 23: floor less one step
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_less_q  <= '0;
+      floor_above_q <= 1'b0;
+    end else if (at(grad_state, 23)) begin
+      floor_less_q  <= floor_q[cl] - fcode_t'(delta);
+      floor_above_q <= floor_q[cl] > fcode_t'(delta);
+    end
+  end
+
+  // Slots 24 and 25: one multiplier for both sides
+  always_comb begin
+    if (at(grad_state, 24)) begin
+      knee_product = KNEE_W'(floor_less_q) * KNEE_W'(knee_t_q[cl]);
+    end else begin
+      knee_product = KNEE_W'(floor_q[cl]) * KNEE_W'(pair_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      knee_left_q <= '0;
+    end else if (at(grad_state, 24)) begin
+      knee_left_q <= knee_product;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      knee_right_q <= '0;
+    end else if (at(grad_state, 25)) begin
+      knee_right_q <= knee_product;
+    end
+  end
+
+  // Slot 26: compare in two words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      knee_low_ge_q  <= 1'b0;
+      knee_high_gt_q <= 1'b0;
+      knee_high_eq_q <= 1'b0;
+    end else if (at(grad_state, 26)) begin
+      knee_low_ge_q  <= knee_left_q[KNEE_LOW_W-1:0] >= knee_right_q[KNEE_LOW_W-1:0];
+      knee_high_gt_q <= knee_left_q[KNEE_W-1:KNEE_LOW_W] > knee_right_q[KNEE_W-1:KNEE_LOW_W];
+      knee_high_eq_q <= knee_left_q[KNEE_W-1:KNEE_LOW_W] == knee_right_q[KNEE_W-1:KNEE_LOW_W];
+    end
+  end
+
+  // Slots 27 to 31: the compare is held, so the decision is formed again at
+  // the write instead of being registered
+  assign at_floor   = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
+  assign knee_seed  = at_floor && !knee_t_valid_q[cl];
+  assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q &&
+      (knee_high_gt_q || (knee_high_eq_q && knee_low_ge_q));
+
+  // ==========================================================================
+  // Slots 26 and 27: move in codes
+  // ==========================================================================
+  // In energy-efficiency mode a step down stops at the knee floor, the base
+  // that the last forced step up reached, so that the cluster parks above its
+  // knee instead of cycling. A floor lowered by this pair applies at once.
+  fcode_t floor_now;
+  fcode_t floor_room;
+  logic   en_move;
+
+  assign floor_now  = knee_lower ? floor_less_q : floor_q[cl];
+  assign floor_room = (base_now > floor_now) ? base_now - floor_now : '0;
   assign en_move    = at(grad_state, 26) || at(grad_state, 27);
 
   always_ff @(posedge clk) begin
@@ -258,21 +339,33 @@ module lyr_climb_step
     endcase
   end
 
-  // Knee floor: set by a forced step up, cleared by a phase change
+  // Knee floor: set by a forced step up, cleared by a phase change, lowered
+  // by a falling knee
   logic [FCODE_W:0] floor_new;
 
   assign floor_new = {1'b0, base_now} + {1'b0, move_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      floor_q <= '0;
+      floor_q        <= '0;
+      knee_t_q       <= '0;
+      knee_t_valid_q <= '0;
     end else if (en_state) begin
       if (start) begin
-        floor_q <= '0;
+        floor_q        <= '0;
+        knee_t_valid_q <= '0;
       end else if (write_now && flagged) begin
-        floor_q[cl] <= '0;
+        floor_q[cl]        <= '0;
+        knee_t_valid_q[cl] <= 1'b0;
       end else if (write_now && kept && forced_up_q) begin
-        floor_q[cl] <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+        floor_q[cl]        <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+        knee_t_valid_q[cl] <= 1'b0;
+      end else if (write_now && knee_lower) begin
+        floor_q[cl]  <= floor_less_q;
+        knee_t_q[cl] <= pair_sum;
+      end else if (write_now && knee_seed) begin
+        knee_t_q[cl]       <= pair_sum;
+        knee_t_valid_q[cl] <= 1'b1;
       end
     end
   end

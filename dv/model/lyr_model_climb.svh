@@ -348,6 +348,8 @@ class climb_model;
   int       cost_code    [8];
   int       gain_code    [8];
   int       knee_floor   [8];
+  longint   knee_t       [8];
+  bit       knee_t_valid [8];
   bit       ref_valid    [8];
   longint   ref_mean     [8];
   int       ref_base     [8];
@@ -479,6 +481,8 @@ class climb_model;
       cost_code[c] = 0;
       gain_code[c] = 0;
       knee_floor[c] = 0;
+      knee_t_valid[c] = 1'b0;
+      knee_t[c]     = 0;
       ref_valid[c] = 1'b0;
       ref_mean[c]  = 0;
       ref_base[c]  = 0;
@@ -855,6 +859,8 @@ class climb_model;
       cost_code[c] = 0;
       gain_code[c] = 0;
       knee_floor[c] = 0;
+      knee_t_valid[c] = 1'b0;
+      knee_t[c]     = 0;
       step[c]      = k_min;
       last_dir[c]  = DIR_NONE;
       ref_valid[c] = 1'b0;
@@ -1021,7 +1027,10 @@ class climb_model;
     end
     kept = measured & ~flag_halves & ~flag_pair;
     for (int c = 0; c < 8; c++) begin
-      if (flag_halves[c] || flag_pair[c]) knee_floor[c] = 0;
+      if (flag_halves[c] || flag_pair[c]) begin
+        knee_floor[c]   = 0;
+        knee_t_valid[c] = 1'b0;
+      end
     end
 
     for (int c = 0; c < 8; c++) begin
@@ -1048,6 +1057,24 @@ class climb_model;
         ref_valid[c] = 1'b0;
         continue;
       end
+
+      // Falling knee. The first pair at the floor keeps its throughput. A
+      // later pair whose throughput fell in proportion lowers the floor by δ
+      // and keeps its own throughput as the one at the new floor.
+      if (effic && knee_floor[c] != 0 && base[c] == knee_floor[c]) begin
+        longint t_now;
+        t_now = t_u[c] + t_d[c];
+        if (!knee_t_valid[c]) begin
+          knee_t[c]       = t_now;
+          knee_t_valid[c] = 1'b1;
+        end else if (knee_floor[c] > delta &&
+                     longint'(knee_floor[c] - delta) * knee_t[c] >=
+                     longint'(knee_floor[c]) * t_now) begin
+          knee_floor[c] = knee_floor[c] - delta;
+          knee_t[c]     = t_now;
+        end
+      end
+
       gap = f_u[c] - f_d[c];
       d_t = t_u[c] - t_d[c];
       d_p = p_u[c] - p_d[c];
@@ -1110,7 +1137,8 @@ class climb_model;
 
         // Knee floor
         if (forced) begin
-          knee_floor[c] = min_int(255, base[c] + k * delta);
+          knee_floor[c]   = min_int(255, base[c] + k * delta);
+          knee_t_valid[c] = 1'b0;
         end
         if (effic && dir == -1) begin
           move[c] = -min_int(k * delta, max_int(0, base[c] - knee_floor[c]));

@@ -88,9 +88,11 @@ module lyr_climb_sva
   // busy, count and pass decode, pair flags, operands, operand flag, product
   localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 32, 1, 32};
 
-  // limits, λ, cluster state
+  // limits, λ, cluster state with the knee floors, their throughputs and
+  // valid bits
   localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
-      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W, 1096 + NUM_CLUSTERS * FCODE_W
+      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W,
+      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2)
   };
 
   // room of the windows and other values of the pair tick, second-cycle
@@ -117,7 +119,7 @@ module lyr_climb_sva
   };
 
   localparam int unsigned PHASE_GROUPS = 11;
-  localparam int unsigned SLOT_GROUPS  = 23;
+  localparam int unsigned SLOT_GROUPS  = 26;
 
   // Phase pass: staged sums (0), 1, 2, 3, 4, 7, 8, 11, 12, the test bits and
   // the flags (15)
@@ -127,13 +129,16 @@ module lyr_climb_sva
       2 * NUM_CLUSTERS
   };
 
-  // Gradient pass, one group per slot that writes
+  // Gradient pass, one group per slot that writes. Slot 23 holds the floor
+  // less one step, slots 24 and 25 the knee products (floor code times pair
+  // sum) and the last slot 26 group the knee compare.
   localparam int GRAD_SLOT[SLOT_GROUPS] = '{
-      0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27
+      0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27,
+      24, 25, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
-      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 18, 24,
-      FCODE_W, 1
+      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 18,
+      24 + FCODE_W + 1, FCODE_W, 1, FCODE_W + WORK_SUM_W + 1, FCODE_W + WORK_SUM_W + 1, 3
   };
   // verilog_format: on
 
