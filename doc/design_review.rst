@@ -224,9 +224,11 @@ that covers the finding.
        unchanged knee, because a pair at the floor always finds elasticity
        below κ.
      - Low
-     - Not built. The floor still stays where it was set until a phase
-       change is flagged.
-     - ``climb_r22_falling_knee`` (known failure).
+     - The throughput at the floor code is kept with the floor, and the
+       floor is lowered by δ only while ``(K − δ)·T_set ≥ K·T_now``
+       (section 14.5.4 of the interface specification gives the bound on
+       pairs).
+     - ``climb_r22_falling_knee``.
 
 2 Second review
 ===============

@@ -2440,15 +2440,39 @@ clamped to [k_min, k_max], *h* takes ``d``, and the cluster's move is
 ``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
 *h*.
 
-Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start). A
-kept cluster whose step is forced up sets ``K_c ← min(255, b + k·δ)`` with its
-new *k*, the base that the step aims at. A step down in energy-efficiency mode stops at the
-floor: its move is ``m = −min(k·δ, max(0, b − K_c))``. A cluster flagged by
-the phase test clears its floor, because its knee may have moved. The floor
-holds a memory-bound cluster at the base where its pair last straddled the
-knee, one step above it, so that the cluster parks there with its − half at
-or above the knee. The step size after a pull-down (section 14.7.3) is
-judged on the move before this limit.
+Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start) and the
+throughput ``T_c`` at the floor code, with a valid bit. A kept cluster whose
+step is forced up sets ``K_c ← min(255, b + k·δ)`` with its new *k*, the base
+that the step aims at, and marks ``T_c`` not valid. A step down in
+energy-efficiency mode stops at the floor: its move is ``m = −min(k·δ, max(0,
+b − K_c))``. The floor holds a memory-bound cluster at the base where its pair
+last straddled the knee, one step above it, so that the cluster parks there
+with its − half at or above the knee. The step size after a pull-down
+(section 14.7.3) is judged on the move before this limit.
+
+The floor follows a knee that falls without a phase flag, such as a memory
+ceiling that drops slowly. In energy-efficiency mode a kept cluster with
+``K_c ≠ 0`` and ``b = K_c`` takes its pair throughput ``S = T_u + T_d`` as the
+throughput now, before the move is formed:
+
+- when ``T_c`` is not valid, ``T_c ← S`` and it becomes valid,
+- otherwise, when ``K_c > δ`` and ``(K_c − δ)·T_c ≥ K_c·S``, the floor is
+  lowered by one step, ``K_c ← K_c − δ``, and ``T_c ← S``.
+
+A floor lowered in a pair limits that pair's own step down. ``S`` stands for
+the throughput at the new floor because a cluster on its memory ceiling has
+the same throughput one step lower. The products are exact, 57 bits wide.
+
+Elasticity alone cannot lower the floor, because a pair at an unchanged knee
+always finds elasticity below κ and the floor would fall every pair. The
+throughput test lowers it only when the throughput has fallen in proportion
+to the floor code, which marks a lower knee, and at a steady knee ``S = T_c``
+fails the test. The floor moves by at most δ a pair. For a knee that falls by
+at most one code a pair without a phase flag, every cluster's − half must lie
+at or above the new knee and within δ of it no more than 12 pairs after the
+knee's last fall, and its base must then hold still while the knee does. A
+cluster flagged by the phase test clears its floor and ``T_c``, because its
+knee may have moved.
 
 Every kept cluster also updates two per-code terms, kept from pair to pair
 for the budget and the crossings:
