@@ -226,7 +226,9 @@ module lyr_climb_step
     end
   end
 
-  // Slots 24 and 25: one multiplier for both sides
+  // Slots 24 and 25: one multiplier for both sides. It is separate from the
+  // shared multiplier because that one gives 32-bit products and these take
+  // 57 bits.
   always_comb begin
     if (at(grad_state, 24)) begin
       knee_product = KNEE_W'(floor_less_q) * KNEE_W'(knee_t_q[cl]);
@@ -266,8 +268,8 @@ module lyr_climb_step
 
   // Slots 27 to 31: the compare is held, so the decision is formed again at
   // the write instead of being registered
-  assign at_floor   = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
-  assign knee_seed  = at_floor && !knee_t_valid_q[cl];
+  assign at_floor = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
+  assign knee_seed = at_floor && !knee_t_valid_q[cl];
   assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q &&
       (knee_high_gt_q || (knee_high_eq_q && knee_low_ge_q));
 
