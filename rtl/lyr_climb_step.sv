@@ -74,6 +74,9 @@ module lyr_climb_step
   localparam int unsigned BASE_W     = FCODE_W + 2;
   localparam int unsigned KNEE_W     = FCODE_W + REF_W;
   localparam int unsigned KNEE_LOW_W = 32;
+  localparam int unsigned SPLIT_W    = 25;
+  localparam int unsigned PART_LO_W  = FCODE_W + SPLIT_W;
+  localparam int unsigned PART_HI_W  = KNEE_W - SPLIT_W;
   localparam logic [4:0]  SLOT_WRITE = 5'd31;
   // verilog_format: on
 
@@ -210,46 +213,61 @@ module lyr_climb_step
   logic                                 knee_low_ge_q;
   logic                                 knee_high_gt_q;
   logic                                 knee_high_eq_q;
-  logic   [      KNEE_W-1:0]            knee_product;
+  fcode_t                               floor_code_q;
+  logic   [       REF_W-1:0]            knee_t_now_q;
+  logic   [   PART_LO_W-1:0]            left_low_q;
+  logic   [   PART_HI_W-1:0]            left_high_q;
+  logic   [   PART_LO_W-1:0]            right_low_q;
+  logic   [   PART_HI_W-1:0]            right_high_q;
   logic                                 at_floor;
   logic                                 knee_seed;
   logic                                 knee_lower;
 
-  // Slot 23: floor less one step
+  // Slot 23: operands, with the floor less one step
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       floor_less_q  <= '0;
       floor_above_q <= 1'b0;
+      floor_code_q  <= '0;
+      knee_t_now_q  <= '0;
     end else if (at(grad_state, 23)) begin
       floor_less_q  <= floor_q[cl] - fcode_t'(delta);
       floor_above_q <= floor_q[cl] > fcode_t'(delta);
+      floor_code_q  <= floor_q[cl];
+      knee_t_now_q  <= knee_t_q[cl];
     end
   end
 
-  // Slots 24 and 25: one multiplier for both sides. It is separate from the
-  // shared multiplier because that one gives 32-bit products and these take
-  // 57 bits.
-  always_comb begin
-    if (at(grad_state, 24)) begin
-      knee_product = KNEE_W'(floor_less_q) * KNEE_W'(knee_t_q[cl]);
-    end else begin
-      knee_product = KNEE_W'(floor_q[cl]) * KNEE_W'(pair_sum);
-    end
-  end
-
+  // Slot 24: partial products. Each side is split at bit 25 of the
+  // throughput because a whole 8 by 49 bit product misses 400 MHz at the
+  // slow corner. These multipliers are separate from the shared one, whose
+  // products are only 32 bits wide.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      knee_left_q <= '0;
+      left_low_q   <= '0;
+      left_high_q  <= '0;
+      right_low_q  <= '0;
+      right_high_q <= '0;
     end else if (at(grad_state, 24)) begin
-      knee_left_q <= knee_product;
+      left_low_q   <= PART_LO_W'(floor_less_q) * PART_LO_W'(knee_t_now_q[SPLIT_W-1:0]);
+      left_high_q  <= PART_HI_W'(floor_less_q) * PART_HI_W'(knee_t_now_q[REF_W-1:SPLIT_W]);
+      right_low_q  <= PART_LO_W'(floor_code_q) * PART_LO_W'(pair_sum[SPLIT_W-1:0]);
+      right_high_q <= PART_HI_W'(floor_code_q) * PART_HI_W'(pair_sum[REF_W-1:SPLIT_W]);
     end
   end
 
+  // Slot 25: whole products
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      knee_left_q  <= '0;
       knee_right_q <= '0;
     end else if (at(grad_state, 25)) begin
-      knee_right_q <= knee_product;
+      knee_left_q <= {
+        left_high_q + PART_HI_W'(left_low_q[PART_LO_W-1:SPLIT_W]), left_low_q[SPLIT_W-1:0]
+      };
+      knee_right_q <= {
+        right_high_q + PART_HI_W'(right_low_q[PART_LO_W-1:SPLIT_W]), right_low_q[SPLIT_W-1:0]
+      };
     end
   end
 

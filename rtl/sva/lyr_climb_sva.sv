@@ -129,16 +129,17 @@ module lyr_climb_sva
       2 * NUM_CLUSTERS
   };
 
-  // Gradient pass, one group per slot that writes. Slot 23 holds the floor
-  // less one step, slots 24 and 25 the knee products (floor code times pair
-  // sum) and the last slot 26 group the knee compare.
+  // Gradient pass, one group per slot that writes. Slot 23 also holds the
+  // knee floor operands, slot 24 the four partial knee products, slot 25 the
+  // two whole products and the last slot 26 group the knee compare.
   localparam int GRAD_SLOT[SLOT_GROUPS] = '{
       0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27,
       24, 25, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
       160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 18,
-      24 + FCODE_W + 1, FCODE_W, 1, FCODE_W + WORK_SUM_W + 1, FCODE_W + WORK_SUM_W + 1, 3
+      24 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, FCODE_W, 1, 2 * (2 * FCODE_W + WORK_SUM_W + 1),
+      2 * (FCODE_W + WORK_SUM_W + 1), 3
   };
   // verilog_format: on
 
