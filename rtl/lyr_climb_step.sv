@@ -72,11 +72,13 @@ module lyr_climb_step
   // --------------------------------------------------------------------------
   // verilog_format: off
   localparam int unsigned BASE_W     = FCODE_W + 2;
-  localparam int unsigned KNEE_W     = FCODE_W + REF_W;
-  localparam int unsigned KNEE_LOW_W = 32;
-  localparam int unsigned SPLIT_W    = 25;
-  localparam int unsigned PART_LO_W  = FCODE_W + SPLIT_W;
-  localparam int unsigned PART_HI_W  = KNEE_W - SPLIT_W;
+  localparam int unsigned CHUNK_W    = 13;
+  localparam int unsigned TOP_W      = REF_W - 3 * CHUNK_W;
+  localparam int unsigned PART_W     = FCODE_W + CHUNK_W;
+  localparam int unsigned TOP_PART_W = FCODE_W + TOP_W;
+  localparam int unsigned DIFF_W     = PART_W + 1;
+  localparam int unsigned TOP_DIFF_W = TOP_PART_W + 1;
+  localparam int unsigned CARRY_W    = DIFF_W + 1 - CHUNK_W;
   localparam logic [4:0]  SLOT_WRITE = 5'd31;
   // verilog_format: on
 
@@ -201,36 +203,49 @@ module lyr_climb_step
   end
 
   // ==========================================================================
-  // Slots 23 to 27: knee floor that follows a falling knee
+  // Slots 18 to 23: knee floor that follows a falling knee
   // ==========================================================================
-  fcode_t [NUM_CLUSTERS-1:0]            floor_q;
-  logic   [NUM_CLUSTERS-1:0][REF_W-1:0] knee_t_q;
-  logic   [NUM_CLUSTERS-1:0]            knee_t_valid_q;
-  fcode_t                               floor_less_q;
-  logic                                 floor_above_q;
-  logic   [      KNEE_W-1:0]            knee_left_q;
-  logic   [      KNEE_W-1:0]            knee_right_q;
-  logic                                 knee_low_ge_q;
-  logic                                 knee_high_gt_q;
-  logic                                 knee_high_eq_q;
-  fcode_t                               floor_code_q;
-  logic   [       REF_W-1:0]            knee_t_now_q;
-  logic   [   PART_LO_W-1:0]            left_low_q;
-  logic   [   PART_HI_W-1:0]            left_high_q;
-  logic   [   PART_LO_W-1:0]            right_low_q;
-  logic   [   PART_HI_W-1:0]            right_high_q;
-  logic                                 at_floor;
-  logic                                 knee_seed;
-  logic                                 knee_lower;
+  // The floor is lowered when (floor - delta) * T_set >= floor * T_now. Each
+  // product is formed in four chunks of the throughput, and only the sign of
+  // the difference is kept, so that no stage has more than one 8 by 13 bit
+  // multiply or one add of under 32 bits.
+  typedef logic [PART_W-1:0] part_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [CARRY_W-1:0] carry_t;
 
-  // Slot 23: operands, with the floor less one step
+  fcode_t      [NUM_CLUSTERS-1:0]            floor_q;
+  logic        [NUM_CLUSTERS-1:0][REF_W-1:0] knee_t_q;
+  logic        [NUM_CLUSTERS-1:0]            knee_t_valid_q;
+  fcode_t                                    floor_less_q;
+  logic                                      floor_above_q;
+  fcode_t                                    floor_code_q;
+  logic        [       REF_W-1:0]            knee_t_now_q;
+  part_t       [             2:0]            left_part_q;
+  part_t       [             2:0]            right_part_q;
+  logic        [  TOP_PART_W-1:0]            left_top_q;
+  logic        [  TOP_PART_W-1:0]            right_top_q;
+  carry_t                                    carry_q;
+  diff_t       [             2:1]            diff_q;
+  logic signed [  TOP_DIFF_W-1:0]            diff_top_q;
+  logic                                      knee_fell_q;
+  logic                                      at_floor;
+  logic                                      knee_seed;
+  logic                                      knee_lower;
+
+  function automatic carry_t fold(input diff_t value, input carry_t carry);
+    logic signed [DIFF_W:0] sum;
+    sum = (DIFF_W + 1)'(value) + (DIFF_W + 1)'(carry);
+    return carry_t'(sum >>> CHUNK_W);
+  endfunction
+
+  // Slot 18: operands
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       floor_less_q  <= '0;
       floor_above_q <= 1'b0;
       floor_code_q  <= '0;
       knee_t_now_q  <= '0;
-    end else if (at(grad_state, 23)) begin
+    end else if (at(grad_state, 18)) begin
       floor_less_q  <= floor_q[cl] - fcode_t'(delta);
       floor_above_q <= floor_q[cl] > fcode_t'(delta);
       floor_code_q  <= floor_q[cl];
@@ -238,58 +253,62 @@ module lyr_climb_step
     end
   end
 
-  // Slot 24: partial products. Each side is split at bit 25 of the
-  // throughput because a whole 8 by 49 bit product misses 400 MHz at the
-  // slow corner. These multipliers are separate from the shared one, whose
-  // products are only 32 bits wide.
+  // Slot 19: partial products
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      left_low_q   <= '0;
-      left_high_q  <= '0;
-      right_low_q  <= '0;
-      right_high_q <= '0;
-    end else if (at(grad_state, 24)) begin
-      left_low_q   <= PART_LO_W'(floor_less_q) * PART_LO_W'(knee_t_now_q[SPLIT_W-1:0]);
-      left_high_q  <= PART_HI_W'(floor_less_q) * PART_HI_W'(knee_t_now_q[REF_W-1:SPLIT_W]);
-      right_low_q  <= PART_LO_W'(floor_code_q) * PART_LO_W'(pair_sum[SPLIT_W-1:0]);
-      right_high_q <= PART_HI_W'(floor_code_q) * PART_HI_W'(pair_sum[REF_W-1:SPLIT_W]);
+      left_part_q  <= '0;
+      right_part_q <= '0;
+      left_top_q   <= '0;
+      right_top_q  <= '0;
+    end else if (at(grad_state, 19)) begin
+      for (int i = 0; i < 3; i++) begin
+        left_part_q[i]  <= PART_W'(floor_less_q) * PART_W'(knee_t_now_q[i*CHUNK_W+:CHUNK_W]);
+        right_part_q[i] <= PART_W'(floor_code_q) * PART_W'(pair_sum[i*CHUNK_W+:CHUNK_W]);
+      end
+      left_top_q  <= TOP_PART_W'(floor_less_q) * TOP_PART_W'(knee_t_now_q[REF_W-1-:TOP_W]);
+      right_top_q <= TOP_PART_W'(floor_code_q) * TOP_PART_W'(pair_sum[REF_W-1-:TOP_W]);
     end
   end
 
-  // Slot 25: whole products
+  // Slot 20: chunk differences
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      knee_left_q  <= '0;
-      knee_right_q <= '0;
-    end else if (at(grad_state, 25)) begin
-      knee_left_q <= {
-        left_high_q + PART_HI_W'(left_low_q[PART_LO_W-1:SPLIT_W]), left_low_q[SPLIT_W-1:0]
-      };
-      knee_right_q <= {
-        right_high_q + PART_HI_W'(right_low_q[PART_LO_W-1:SPLIT_W]), right_low_q[SPLIT_W-1:0]
-      };
+      diff_q     <= '0;
+      diff_top_q <= '0;
+    end else if (at(grad_state, 20)) begin
+      diff_q[1]  <= $signed({1'b0, left_part_q[1]}) - $signed({1'b0, right_part_q[1]});
+      diff_q[2]  <= $signed({1'b0, left_part_q[2]}) - $signed({1'b0, right_part_q[2]});
+      diff_top_q <= $signed({1'b0, left_top_q}) - $signed({1'b0, right_top_q});
     end
   end
 
-  // Slot 26: compare in two words
+  // Slots 20 to 23: fold each chunk into the one above. Shifting a sum down
+  // by CHUNK_W drops a remainder in [0, 2^13), which cannot change the sign
+  // of the higher sum, so only the carry is kept.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      knee_low_ge_q  <= 1'b0;
-      knee_high_gt_q <= 1'b0;
-      knee_high_eq_q <= 1'b0;
-    end else if (at(grad_state, 26)) begin
-      knee_low_ge_q  <= knee_left_q[KNEE_LOW_W-1:0] >= knee_right_q[KNEE_LOW_W-1:0];
-      knee_high_gt_q <= knee_left_q[KNEE_W-1:KNEE_LOW_W] > knee_right_q[KNEE_W-1:KNEE_LOW_W];
-      knee_high_eq_q <= knee_left_q[KNEE_W-1:KNEE_LOW_W] == knee_right_q[KNEE_W-1:KNEE_LOW_W];
+      carry_q <= '0;
+    end else if (at(grad_state, 20)) begin
+      carry_q <= fold($signed({1'b0, left_part_q[0]}) - $signed({1'b0, right_part_q[0]}), '0);
+    end else if (at(grad_state, 21)) begin
+      carry_q <= fold(diff_q[1], carry_q);
+    end else if (at(grad_state, 22)) begin
+      carry_q <= fold(diff_q[2], carry_q);
     end
   end
 
-  // Slots 27 to 31: the compare is held, so the decision is formed again at
-  // the write instead of being registered
-  assign at_floor = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
-  assign knee_seed = at_floor && !knee_t_valid_q[cl];
-  assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q &&
-      (knee_high_gt_q || (knee_high_eq_q && knee_low_ge_q));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      knee_fell_q <= 1'b0;
+    end else if (at(grad_state, 23)) begin
+      knee_fell_q <= !(diff_top_q + TOP_DIFF_W'(carry_q) < 0);
+    end
+  end
+
+  // Slots 27 to 31: decision
+  assign at_floor   = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
+  assign knee_seed  = at_floor && !knee_t_valid_q[cl];
+  assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q && knee_fell_q;
 
   // ==========================================================================
   // Slots 26 and 27: move in codes

@@ -129,17 +129,17 @@ module lyr_climb_sva
       2 * NUM_CLUSTERS
   };
 
-  // Gradient pass, one group per slot that writes. Slot 23 also holds the
-  // knee floor operands, slot 24 the four partial knee products, slot 25 the
-  // two whole products and the last slot 26 group the knee compare.
+  // Gradient pass, one group per slot that writes. Slots 18, 19, 20 and 23
+  // also hold the knee floor operands, partial products, chunk differences
+  // and verdict, and the last group is the knee carry.
   localparam int GRAD_SLOT[SLOT_GROUPS] = '{
-      0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27,
-      24, 25, 26
+      0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27, 19, 20,
+      -1
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
-      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101, 13, 1, 18,
-      24 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, FCODE_W, 1, 2 * (2 * FCODE_W + WORK_SUM_W + 1),
-      2 * (FCODE_W + WORK_SUM_W + 1), 3
+      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
+      13 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, 1, 18, 24 + 1, FCODE_W, 1,
+      2 * (FCODE_W + 13) * 3 + 2 * (FCODE_W + 10), 2 * 22 + 19, 10
   };
   // verilog_format: on
 
@@ -173,6 +173,8 @@ module lyr_climb_sva
     end
     // The move is written in two slots, the second for the knee floor
     slot_en[21] = grad_state[5] && ((grad_state[4:0] == 5'd26) || (grad_state[4:0] == 5'd27));
+    // The knee carry is written in slots 20 to 22
+    slot_en[25] = grad_state[5] && (grad_state[4:0] >= 5'd20) && (grad_state[4:0] <= 5'd22);
   end
 
   // --------------------------------------------------------------------------
