@@ -208,7 +208,9 @@ module lyr_climb_step
   // The floor is lowered when (floor - delta) * T_set >= floor * T_now. Each
   // product is formed in four chunks of the throughput, and only the sign of
   // the difference is kept, so that no stage has more than one 8 by 13 bit
-  // multiply or one add of under 32 bits.
+  // multiply or one add of under 32 bits. The eight small multipliers belong
+  // to this unit, so that the shared multiplier's schedule, which is set in
+  // the gradient unit, is left as it is.
   typedef logic [PART_W-1:0] part_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [CARRY_W-1:0] carry_t;
