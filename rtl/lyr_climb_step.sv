@@ -25,6 +25,7 @@ module lyr_climb_step
     input logic       effic,
     input logic [3:0] step_min,
     input logic [3:0] step_max,
+    input logic [3:0] delta,
     input logic       end_commit,
 
     // Rule terms of the present cluster
@@ -71,6 +72,13 @@ module lyr_climb_step
   // --------------------------------------------------------------------------
   // verilog_format: off
   localparam int unsigned BASE_W     = FCODE_W + 2;
+  localparam int unsigned CHUNK_W    = 13;
+  localparam int unsigned TOP_W      = REF_W - 3 * CHUNK_W;
+  localparam int unsigned PART_W     = FCODE_W + CHUNK_W;
+  localparam int unsigned TOP_PART_W = FCODE_W + TOP_W;
+  localparam int unsigned DIFF_W     = PART_W + 1;
+  localparam int unsigned TOP_DIFF_W = TOP_PART_W + 1;
+  localparam int unsigned CARRY_W    = DIFF_W + 1 - CHUNK_W;
   localparam logic [4:0]  SLOT_WRITE = 5'd31;
   // verilog_format: on
 
@@ -194,14 +202,128 @@ module lyr_climb_step
     end
   end
 
-  // Slot 26: move in codes. Slot 27: in energy-efficiency mode a step down
-  // stops at the cluster's knee floor, the base that its last forced step up
-  // reached, so that the cluster parks above its knee instead of cycling.
-  fcode_t [NUM_CLUSTERS-1:0] floor_q;
-  fcode_t                    floor_room;
-  logic                      en_move;
+  // ==========================================================================
+  // Slots 18 to 23: knee floor that follows a falling knee
+  // ==========================================================================
+  // The floor is lowered when (floor - delta) * T_set >= floor * T_now. Each
+  // product is formed in four chunks of the throughput, and only the sign of
+  // the difference is kept, so that no stage has more than one 8 by 13 bit
+  // multiply or one add of under 32 bits. The eight small multipliers belong
+  // to this unit, so that the shared multiplier's schedule, which is set in
+  // the gradient unit, is left as it is.
+  typedef logic [PART_W-1:0] part_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [CARRY_W-1:0] carry_t;
 
-  assign floor_room = (base_now > floor_q[cl]) ? base_now - floor_q[cl] : '0;
+  fcode_t      [NUM_CLUSTERS-1:0]            floor_q;
+  logic        [NUM_CLUSTERS-1:0][REF_W-1:0] knee_t_q;
+  logic        [NUM_CLUSTERS-1:0]            knee_t_valid_q;
+  fcode_t                                    floor_less_q;
+  logic                                      floor_above_q;
+  fcode_t                                    floor_code_q;
+  logic        [       REF_W-1:0]            knee_t_now_q;
+  part_t       [             2:0]            left_part_q;
+  part_t       [             2:0]            right_part_q;
+  logic        [  TOP_PART_W-1:0]            left_top_q;
+  logic        [  TOP_PART_W-1:0]            right_top_q;
+  carry_t                                    carry_q;
+  diff_t       [             2:1]            diff_q;
+  logic signed [  TOP_DIFF_W-1:0]            diff_top_q;
+  logic                                      knee_fell_q;
+  logic                                      at_floor;
+  logic                                      knee_seed;
+  logic                                      knee_lower;
+
+  function automatic carry_t fold(input diff_t value, input carry_t carry);
+    logic signed [DIFF_W:0] sum;
+    sum = (DIFF_W + 1)'(value) + (DIFF_W + 1)'(carry);
+    return carry_t'(sum >>> CHUNK_W);
+  endfunction
+
+  // Slot 18: operands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_less_q  <= '0;
+      floor_above_q <= 1'b0;
+      floor_code_q  <= '0;
+      knee_t_now_q  <= '0;
+    end else if (at(grad_state, 18)) begin
+      floor_less_q  <= floor_q[cl] - fcode_t'(delta);
+      floor_above_q <= floor_q[cl] > fcode_t'(delta);
+      floor_code_q  <= floor_q[cl];
+      knee_t_now_q  <= knee_t_q[cl];
+    end
+  end
+
+  // Slot 19: partial products
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_part_q  <= '0;
+      right_part_q <= '0;
+      left_top_q   <= '0;
+      right_top_q  <= '0;
+    end else if (at(grad_state, 19)) begin
+      for (int i = 0; i < 3; i++) begin
+        left_part_q[i]  <= PART_W'(floor_less_q) * PART_W'(knee_t_now_q[i*CHUNK_W+:CHUNK_W]);
+        right_part_q[i] <= PART_W'(floor_code_q) * PART_W'(pair_sum[i*CHUNK_W+:CHUNK_W]);
+      end
+      left_top_q  <= TOP_PART_W'(floor_less_q) * TOP_PART_W'(knee_t_now_q[REF_W-1-:TOP_W]);
+      right_top_q <= TOP_PART_W'(floor_code_q) * TOP_PART_W'(pair_sum[REF_W-1-:TOP_W]);
+    end
+  end
+
+  // Slot 20: chunk differences
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_q     <= '0;
+      diff_top_q <= '0;
+    end else if (at(grad_state, 20)) begin
+      diff_q[1]  <= $signed({1'b0, left_part_q[1]}) - $signed({1'b0, right_part_q[1]});
+      diff_q[2]  <= $signed({1'b0, left_part_q[2]}) - $signed({1'b0, right_part_q[2]});
+      diff_top_q <= $signed({1'b0, left_top_q}) - $signed({1'b0, right_top_q});
+    end
+  end
+
+  // Slots 20 to 23: fold each chunk into the one above. Shifting a sum down
+  // by CHUNK_W drops a remainder in [0, 2^13), which cannot change the sign
+  // of the higher sum, so only the carry is kept.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_q <= '0;
+    end else if (at(grad_state, 20)) begin
+      carry_q <= fold($signed({1'b0, left_part_q[0]}) - $signed({1'b0, right_part_q[0]}), '0);
+    end else if (at(grad_state, 21)) begin
+      carry_q <= fold(diff_q[1], carry_q);
+    end else if (at(grad_state, 22)) begin
+      carry_q <= fold(diff_q[2], carry_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      knee_fell_q <= 1'b0;
+    end else if (at(grad_state, 23)) begin
+      knee_fell_q <= !(diff_top_q + TOP_DIFF_W'(carry_q) < 0);
+    end
+  end
+
+  // Slots 27 to 31: decision
+  assign at_floor   = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
+  assign knee_seed  = at_floor && !knee_t_valid_q[cl];
+  assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q && knee_fell_q;
+
+  // ==========================================================================
+  // Slots 26 and 27: move in codes
+  // ==========================================================================
+  // In energy-efficiency mode a step down stops at the knee floor, the base
+  // that the last forced step up reached, so that the cluster parks above its
+  // knee instead of cycling. A floor lowered by this pair applies at once.
+  fcode_t floor_now;
+  fcode_t floor_room;
+  logic   en_move;
+
+  assign floor_now  = knee_lower ? floor_less_q : floor_q[cl];
+  assign floor_room = (base_now > floor_now) ? base_now - floor_now : '0;
   assign en_move    = at(grad_state, 26) || at(grad_state, 27);
 
   always_ff @(posedge clk) begin
@@ -258,21 +380,33 @@ module lyr_climb_step
     endcase
   end
 
-  // Knee floor: set by a forced step up, cleared by a phase change
+  // Knee floor: set by a forced step up, cleared by a phase change, lowered
+  // by a falling knee
   logic [FCODE_W:0] floor_new;
 
   assign floor_new = {1'b0, base_now} + {1'b0, move_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      floor_q <= '0;
+      floor_q        <= '0;
+      knee_t_q       <= '0;
+      knee_t_valid_q <= '0;
     end else if (en_state) begin
       if (start) begin
-        floor_q <= '0;
+        floor_q        <= '0;
+        knee_t_valid_q <= '0;
       end else if (write_now && flagged) begin
-        floor_q[cl] <= '0;
+        floor_q[cl]        <= '0;
+        knee_t_valid_q[cl] <= 1'b0;
       end else if (write_now && kept && forced_up_q) begin
-        floor_q[cl] <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+        floor_q[cl]        <= floor_new[FCODE_W] ? FCODE_MAX : floor_new[FCODE_W-1:0];
+        knee_t_valid_q[cl] <= 1'b0;
+      end else if (write_now && knee_lower) begin
+        floor_q[cl]  <= floor_less_q;
+        knee_t_q[cl] <= pair_sum;
+      end else if (write_now && knee_seed) begin
+        knee_t_q[cl]       <= pair_sum;
+        knee_t_valid_q[cl] <= 1'b1;
       end
     end
   end
