@@ -482,7 +482,7 @@ shown with a failing case. The fix is in the specification and the design.
      - ``table_write_while_stopping``, which fails without the fix.
 
 5 Reset review
-=======
+==============
 
 The reset behaviour of the units was checked against the rule that no port
 accepts a transfer while the logic behind it is in reset, with resets of one
@@ -550,7 +550,7 @@ failing case before it was fixed, except where the row says otherwise.
      - The test enables the controller under settings that settle and then
        commits the random ones.
      - ``therm_random_1``, ``therm_random_2``, in both simulators.
-=======
+
 6 Expectations changed with the price of a watt
 ===============================================
 
