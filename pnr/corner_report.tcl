@@ -76,6 +76,112 @@ foreach corner $::env(CORNERS) {
   put_figure $out hold_tns_$corner  [format "%.1f" [total_negative_slack -min -corner $corner]]
 }
 
+# ----------------------------------------------------------------------------
+# Hold buffers
+# ----------------------------------------------------------------------------
+# The hold repair names its buffers hold<N>. Each chain of them is filed under
+# the start and end of the shortest path through its first buffer.
+proc is_hold_buffer {inst} {
+  return [string match "hold*" [$inst getName]]
+}
+
+proc point_kind {block name} {
+  set slash [string last "/" $name]
+  if {$slash < 0} {
+    return port
+  }
+  set inst [$block findInst [string range $name 0 [expr {$slash - 1}]]]
+  if {$inst eq "NULL"} {
+    return logic
+  }
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    return macro
+  }
+  if {[$master isSequential]} {
+    return flop
+  }
+  return logic
+}
+
+proc signal_pin {inst output} {
+  foreach iterm [$inst getITerms] {
+    if {($output && [$iterm isOutputSignal]) || (!$output && [$iterm isInputSignal])} {
+      return $iterm
+    }
+  }
+  return NULL
+}
+
+proc chain_size {head} {
+  set size 1
+  set pin [signal_pin $head 1]
+  if {$pin eq "NULL" || [$pin getNet] eq "NULL"} {
+    return $size
+  }
+  foreach load [[$pin getNet] getITerms] {
+    if {[$load isInputSignal] && [is_hold_buffer [$load getInst]]} {
+      incr size [chain_size [$load getInst]]
+    }
+  }
+  return $size
+}
+
+proc chain_head {inst} {
+  set pin [signal_pin $inst 0]
+  if {$pin eq "NULL" || [$pin getNet] eq "NULL"} {
+    return 1
+  }
+  foreach driver [[$pin getNet] getITerms] {
+    if {[$driver isOutputSignal] && [is_hold_buffer [$driver getInst]]} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set hold_total 0
+set hold_heads {}
+foreach inst [$block getInsts] {
+  if {[is_hold_buffer $inst]} {
+    incr hold_total
+    if {[chain_head $inst]} {
+      lappend hold_heads $inst
+    }
+  }
+}
+
+set kinds {port flop macro logic}
+foreach start $kinds {
+  foreach end $kinds {
+    set hold_class($start,$end) 0
+  }
+}
+foreach head $hold_heads {
+  set pin [signal_pin $head 0]
+  set name "[$head getName]/[[$pin getMTerm] getName]"
+  set paths [find_timing_paths -path_delay min -through [get_pins $name] \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $paths] == 0} {
+    set start logic
+    set end   logic
+  } else {
+    set path  [lindex $paths 0]
+    set start [point_kind $block [get_full_name [get_property $path startpoint]]]
+    set end   [point_kind $block [get_full_name [get_property $path endpoint]]]
+  }
+  incr hold_class($start,$end) [chain_size $head]
+}
+
+put_figure $out hold_buffers $hold_total
+foreach start $kinds {
+  foreach end $kinds {
+    if {$hold_class($start,$end) > 0} {
+      put_figure $out hold_buffers_${start}_to_${end} $hold_class($start,$end)
+    }
+  }
+}
+
 close $out
 
 # ----------------------------------------------------------------------------

@@ -10,7 +10,8 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 FIGURES = ["die_area_um2", "core_area_um2", "cell_area_um2", "utilization_pct",
-           "cells", "flops", "macros", "unrouted_nets"]
+           "cells", "flops", "macros", "unrouted_nets", "hold_buffers"]
+HOLD_CLASS = re.compile(r"hold_buffers_(\w+)_to_(\w+)$")
 for corner in CORNERS:
     FIGURES += [f"setup_wns_{corner}", f"setup_tns_{corner}",
                 f"hold_wns_{corner}", f"hold_tns_{corner}"]
@@ -94,6 +95,14 @@ def main():
         ("hold TNS at BC", f"{figures['hold_tns_BC']:.1f}", "ps"),
         ("setup WNS at BC", f"{figures['setup_wns_BC']:.1f}", "ps"),
         ("hold WNS at WC", f"{figures['hold_wns_WC']:.1f}", "ps"),
+        ("hold buffers", f"{figures['hold_buffers']:.0f}", ""),
+    ]
+    for name in sorted(figures):
+        match = HOLD_CLASS.match(name)
+        if match:
+            start, end = match.groups()
+            rows.append((f"  {start} to {end}", f"{figures[name]:.0f}", ""))
+    rows += [
         ("unrouted nets", f"{figures['unrouted_nets']:.0f}", ""),
         ("router DRC violations", f"{drc}", ""),
         ("power at WC", f"{power['WC'] * 1e3:.2f}", "mW"),
