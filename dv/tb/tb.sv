@@ -512,6 +512,7 @@ module tb;
   `include "tests_proxy.svh"
   `include "tests_climb.svh"
   `include "tests_log.svh"
+  `include "tests_gls.svh"
 
   initial begin
     bit found;
@@ -543,6 +544,9 @@ module tb;
     end
     if (!found) begin
       run_log_test(test_name, found);
+    end
+    if (!found) begin
+      run_gls_test(test_name, found);
     end
     if (!found) begin
       error($sformatf("unknown test '%s'", test_name));
