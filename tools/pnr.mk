@@ -112,7 +112,10 @@ GLS_F       ?= dv/gls/tb_gls.f
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# The netlist's top is renamed, because the RTL top runs beside it
+# The netlist's top is renamed, because the RTL top runs beside it. Rows run
+# GLS_JOBS at a time, each on one thread, and print their wall time.
+GLS_JOBS    ?= 2
+
 pnr-gls:
 	$(call REQUIRE_TOOL,$(POPPY))
 	@test -f $(PNR_NETLIST) || { echo "error: $(PNR_NETLIST) missing" >&2; exit 1; }
@@ -123,17 +126,27 @@ pnr-gls:
 	  || { echo "error: no module $(TOP) in $(PNR_NETLIST)" >&2; exit 1; }
 	@rows=$$(grep -v '^\s*#' $(GLS_LIST) | grep -c .) || true; \
 	  test "$$rows" -gt 0 || { echo "error: no rows in $(GLS_LIST)" >&2; exit 1; }; \
-	  failed=0; \
-	  while read -r top test seed rest; do \
-	    case "$$top" in ''|\#*) continue;; esac; \
-	    log=$(GLS_DIR)/$$top.$$test.$$seed.log; status=0; \
-	    $(POPPY) sim -f $(GLS_F) $(GLS_DIR)/$(TOP)_gate.v $(ASAP7_CELL_MODELS) -nospecify \
+	  run_row() { \
+	    local top=$$1 test=$$2 seed=$$3 status=0 start=$$(date +%s); \
+	    local log=$(GLS_DIR)/$$top.$$test.$$seed.log; \
+	    $(POPPY) sim --threads 1 -f $(GLS_F) $(GLS_DIR)/$(TOP)_gate.v $(ASAP7_CELL_MODELS) -nospecify \
 	      --top $$top --seed $$seed +TEST=$$test > $$log 2>&1 || status=$$?; \
+	    local seconds=$$(( $$(date +%s) - start )); \
 	    if test $$status -eq 0 && grep -q '^TEST PASSED' $$log \
 	       && ! grep -qE 'TEST FAILED|^(ERROR|FATAL)|Assertion failed|assertion failed' $$log; then \
-	      echo "gls: $$test $$seed PASS"; \
+	      echo "gls: $$test $$seed PASS ($$seconds s)"; \
 	    else \
-	      echo "gls: $$test $$seed FAIL ($$log)"; failed=$$((failed + 1)); \
+	      echo "gls: $$test $$seed FAIL ($$seconds s, $$log)"; touch $(GLS_DIR)/$$top.$$test.$$seed.fail; \
 	    fi; \
+	  }; \
+	  running=0; \
+	  while read -r top test seed rest; do \
+	    case "$$top" in ''|\#*) continue;; esac; \
+	    if test $$running -ge $(GLS_JOBS); then wait -n || true; running=$$((running - 1)); fi; \
+	    run_row $$top $$test $$seed & \
+	    running=$$((running + 1)); \
 	  done < $(GLS_LIST); \
+	  wait; \
+	  failed=$$(find $(GLS_DIR) -name '*.fail' | wc -l); \
+	  echo "gls: $$rows rows, $$failed failed"; \
 	  test $$failed -eq 0
