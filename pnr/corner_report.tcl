@@ -79,8 +79,10 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 # Hold buffers
 # ----------------------------------------------------------------------------
-# The hold repair names its buffers hold<N>. Each chain of them is filed under
-# the start and end of the shortest path through its first buffer.
+# The hold repair names its buffers hold<N>. A chain of them often sits on the
+# D net behind an enable mux, where the flop's own hold loop also passes and
+# has the least slack. A chain on a path from an input or to an output port
+# is therefore filed under that path, and any other under its worst path.
 proc is_hold_buffer {inst} {
   return [string match "hold*" [$inst getName]]
 }
@@ -157,16 +159,28 @@ foreach start $kinds {
     set hold_class($start,$end) 0
   }
 }
+
+proc min_path {args} {
+  return [lindex [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+    {*}$args] 0]
+}
+
+set input_ports  [all_inputs]
+set output_ports [all_outputs]
 foreach head $hold_heads {
-  set pin [signal_pin $head 0]
-  set name "[$head getName]/[[$pin getMTerm] getName]"
-  set paths [find_timing_paths -path_delay min -through [get_pins $name] \
-    -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $paths] == 0} {
+  set pin  [signal_pin $head 0]
+  set name [get_pins "[$head getName]/[[$pin getMTerm] getName]"]
+  set path [min_path -from $input_ports -through $name]
+  if {$path eq ""} {
+    set path [min_path -through $name -to $output_ports]
+  }
+  if {$path eq ""} {
+    set path [min_path -through $name]
+  }
+  if {$path eq ""} {
     set start logic
     set end   logic
   } else {
-    set path  [lindex $paths 0]
     set start [point_kind $block [get_full_name [get_property $path startpoint]]]
     set end   [point_kind $block [get_full_name [get_property $path endpoint]]]
   }
