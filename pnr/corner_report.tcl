@@ -165,7 +165,14 @@ proc min_path {args} {
     {*}$args] 0]
 }
 
-set input_ports  [all_inputs]
+# The reset reaches every flop through its own buffer tree and passes through
+# every chain on a reset flop's D net, so it is left out of the port paths.
+set input_ports {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk rst_n}} {
+    lappend input_ports $port
+  }
+}
 set output_ports [all_outputs]
 foreach head $hold_heads {
   set pin  [signal_pin $head 0]
