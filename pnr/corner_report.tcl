@@ -76,6 +76,133 @@ foreach corner $::env(CORNERS) {
   put_figure $out hold_tns_$corner  [format "%.1f" [total_negative_slack -min -corner $corner]]
 }
 
+# ----------------------------------------------------------------------------
+# Hold buffers
+# ----------------------------------------------------------------------------
+# The hold repair names its buffers hold<N>. A chain of them often sits on the
+# D net behind an enable mux, where the flop's own hold loop also passes and
+# has the least slack. A chain on a path from an input or to an output port
+# is therefore filed under that path, and any other under its worst path.
+proc is_hold_buffer {inst} {
+  return [string match "hold*" [$inst getName]]
+}
+
+proc point_kind {block name} {
+  set slash [string last "/" $name]
+  if {$slash < 0} {
+    return port
+  }
+  set inst [$block findInst [string range $name 0 [expr {$slash - 1}]]]
+  if {$inst eq "NULL"} {
+    return logic
+  }
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    return macro
+  }
+  if {[$master isSequential]} {
+    return flop
+  }
+  return logic
+}
+
+proc signal_pin {inst output} {
+  foreach iterm [$inst getITerms] {
+    if {($output && [$iterm isOutputSignal]) || (!$output && [$iterm isInputSignal])} {
+      return $iterm
+    }
+  }
+  return NULL
+}
+
+proc chain_size {head} {
+  set size 1
+  set pin [signal_pin $head 1]
+  if {$pin eq "NULL" || [$pin getNet] eq "NULL"} {
+    return $size
+  }
+  foreach load [[$pin getNet] getITerms] {
+    if {[$load isInputSignal] && [is_hold_buffer [$load getInst]]} {
+      incr size [chain_size [$load getInst]]
+    }
+  }
+  return $size
+}
+
+proc chain_head {inst} {
+  set pin [signal_pin $inst 0]
+  if {$pin eq "NULL" || [$pin getNet] eq "NULL"} {
+    return 1
+  }
+  foreach driver [[$pin getNet] getITerms] {
+    if {[$driver isOutputSignal] && [is_hold_buffer [$driver getInst]]} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set hold_total 0
+set hold_heads {}
+foreach inst [$block getInsts] {
+  if {[is_hold_buffer $inst]} {
+    incr hold_total
+    if {[chain_head $inst]} {
+      lappend hold_heads $inst
+    }
+  }
+}
+
+set kinds {port flop macro logic}
+foreach start $kinds {
+  foreach end $kinds {
+    set hold_class($start,$end) 0
+  }
+}
+
+proc min_path {args} {
+  return [lindex [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+    {*}$args] 0]
+}
+
+# The reset reaches every flop through its own buffer tree and passes through
+# every chain on a reset flop's D net, so it is left out of the port paths.
+set input_ports {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk rst_n}} {
+    lappend input_ports $port
+  }
+}
+set output_ports [all_outputs]
+foreach head $hold_heads {
+  set pin  [signal_pin $head 0]
+  set name [get_pins "[$head getName]/[[$pin getMTerm] getName]"]
+  set path [min_path -from $input_ports -through $name]
+  if {$path eq ""} {
+    set path [min_path -through $name -to $output_ports]
+  }
+  if {$path eq ""} {
+    set path [min_path -through $name]
+  }
+  if {$path eq ""} {
+    set start logic
+    set end   logic
+  } else {
+    set start [point_kind $block [get_full_name [get_property $path startpoint]]]
+    set end   [point_kind $block [get_full_name [get_property $path endpoint]]]
+  }
+  incr hold_class($start,$end) [chain_size $head]
+}
+
+put_figure $out hold_buffers $hold_total
+foreach start $kinds {
+  foreach end $kinds {
+    if {$hold_class($start,$end) > 0} {
+      put_figure $out hold_buffers_${start}_to_${end} $hold_class($start,$end)
+    }
+  }
+}
+
 close $out
 
 # ----------------------------------------------------------------------------
