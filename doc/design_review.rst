@@ -581,7 +581,14 @@ predicts pair by pair.
      - The first climb meets no price (λ at its floor with headroom to
        spare) and crosses into entry 24. The rule of R17 keeps the rail there
        while the top clusters sit in their dead band, which the specification
-       accepts to avoid cycling. The climber model predicts this pair by
-       pair, and the row stays a known failure until the test checks the
-       model's entry instead of the optimum's.
+       accepts to avoid cycling. The test now requires a refusal at the
+       entry top in the last 8 pairs, no pair above the entry it refused
+       from, and 97 % of the optimum.
+   * - ``climb_r16_fault_down``
+     - Every one of the seven healthy clusters has a different base code
+       after eight pairs.
+     - A cluster in the dead band takes no step, and one can step down and
+       back within the eight pairs. The test now requires the seven clusters
+       to be measured in 6 of the 8 pairs and to step in exactly the pairs
+       in which the model steps them.
 
