@@ -47,8 +47,8 @@ in [formal/README.rst](formal/README.rst).
 - APB4 register file with no wait state for flop registers, byte strobes,
   shadowed policy registers committed atomically at an epoch boundary,
   table-class registers writable only while disabled, an enable check of both
-  V/F tables and the safe point, write-one-to-clear interrupt status and a
-  registered `irq`.
+  V/F tables, the safe point and a usable compute entry, write-one-to-clear
+  interrupt status and a registered `irq`.
 - A C register header, `sw/lyr_pmc_regs.h`, checked against the testbench's
   register map by the `regmap_header` test.
 - Timebase with a programmable cycles-per-µs divider, epochs of 10 µs to 10 ms
@@ -73,22 +73,27 @@ in [formal/README.rst](formal/README.rst).
   On the climber's request it forms two rail estimates at given compute
   voltage codes in the spare multiplier slots of a round.
 - Limiter: three exponentially weighted windows (50 µs to 1 s), a compute
-  current filter, headroom, λ, and a fast frequency ceiling that watches all
+  current filter, headroom, and a fast frequency ceiling that watches all
   three windows and the current and starts from the highest code a cluster
-  holds or is being moved to. λ also rises while the climber's budget cuts
-  its step-ups. The compute power falls back to the proxy's rail estimate
-  while the compute telemetry is stale.
+  holds or is being moved to. λ is the climber's price of a watt: it moves
+  once per pair by the climber's asks less its headroom, and is held at its
+  floor while no climbing mode runs. The compute power falls back to the
+  proxy's rail estimate while the compute telemetry is stale.
 - Climber: simultaneous perturbation of the eight clusters with an LFSR sign
   pattern in paired epochs, both halves of a pair held at one V/F entry of
   the shared rail, work and power measured from a settle point, throughput
   and power gradients filtered per cluster, a band test for workload phase
   changes, a step rule that acts only where the raw and filtered directions
-  agree, elasticity against κ in both modes, entry crossings decided from
-  two proxy rail estimates and λ, a step budget from the present power with
-  step-ups halved until they fit, parked clusters reported, adaptive step
-  sizes, anti-windup against the other ceilings, and every product on one
-  time-shared multiplier. One set of firmware settings, the reset values,
-  serves every workload class and cap (specification, section 14.12).
+  agree, elasticity against κ in both modes, a knee floor in
+  energy-efficiency mode that follows a falling knee, entry crossings
+  decided from two proxy rail estimates and λ (a crossing down only when
+  every cluster of the top entry asks down), a step budget from the present
+  power and the present compute current with step-ups halved until they fit,
+  parked clusters reported, adaptive step sizes that do not grow after a
+  budget cut, anti-windup against the other ceilings, and every pair-end
+  product on one time-shared multiplier. One set of firmware settings, the
+  reset values, serves every workload class, cap and LFSR seed
+  (specification, section 14.12).
 - Arbiter: per-cluster minimum over mode request, limiter, thermal and
   overcurrent ceilings and the firmware maximum, with the compute rail target
   from 32 parallel compares plus a load-line guard, in three pipeline stages.
@@ -103,7 +108,8 @@ in [formal/README.rst](formal/README.rst).
   with a snapshot on the low-word read, and a 128-entry event FIFO in a
   128×64 RAM fed by four-deep per-source event queues served in turn. The
   thermal, droop and sequencer units hold an event until the log takes it,
-  and only a full queue drops and counts.
+  only a full queue drops and counts, and the queues take nothing while the
+  log is in reset.
 - Arithmetic units (proxy, limiter, climber) hold their register enables low
   between events, measured by an enable census in each bound checker.
 
@@ -129,17 +135,23 @@ The test command, also run by `.ci/run`, is:
 make check
 ```
 
-It runs `make lint elab`, then `make test`, then `make mutants` beside
-`make formal`.
+It runs `make lint elab`, then the regression, the Verilator rows, the
+mutants and the proofs side by side.
 
 `lint` runs Verilator `-Wall` and slang on the shipped build, with and without
 the bound checkers. `test` runs every row of `dv/regress.list` and
-`dv/regress_*.list` in the simulator with assertions on (`make regress`), then
-the rows of `dv/vtest.list` in a Verilator build of the same testbench
-(`make vtest`): every droop and thermal row and one or more short rows of
-every other unit. `+RANDSTATE` rows start from random flop values in both
-simulators. `elab` checks the whole design for latches, combinational loops
-and undriven or multiply driven nets. `mutants` applies each row of
+`dv/regress_*.list` in the simulator with assertions on (`make regress`), and
+the rows of `dv/vtest.list` in a Verilator build of the same testbench with
+line, branch and cover-point coverage (`make vtest`): every droop and thermal
+row, the directed test of every cover point and short rows of every other
+unit. `make vtest` fails when line or branch coverage of the RTL is below
+90 % after the exclusions of `dv/coverage_waivers.tsv` (each with its
+reason), or when a cover point of the bound checkers is unhit. Both runners
+judge rows by one definition, `scripts/verdict.py`. `+RANDSTATE` rows start
+from random flop values in both simulators. The climber's target rows run at
+three LFSR seeds (the shipped SEED and the rows with the suffixes `_seed2`
+and `_seed3`). `elab` checks the whole design for latches, combinational
+loops and undriven or multiply driven nets. `mutants` applies each row of
 `dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its test, or reruns its
 equivalence proof. `formal` runs the proofs listed in `formal/properties.list`.
 
@@ -148,8 +160,10 @@ and checks the enable census of the proxy, limiter and climber against the
 synthesized flops. `make pnr` synthesizes the block again for the layout
 flow, places and routes it whole for ASAP7 at both corners, prints the layout
 summary, proves the routed netlist equal to the RTL and runs the rows of
-`dv/gls/gls.list` on the routed netlist beside the RTL. `make coverage` runs
-every row in Verilator and measures line, branch and cover-point coverage.
+`dv/gls/gls.list` on the routed netlist beside the RTL, and prints the
+hold-buffer count by path class. `make coverage` runs every row of the
+regression lists in Verilator and measures line, branch and cover-point
+coverage.
 `make optimum` regenerates the climber's optimum table with SciPy, and
 `make mutant-draw` and `make mutant-prune` add and prune mutant rows.
 
@@ -161,8 +175,8 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 210 of 213 rows pass (`therm_random_1`, a known failure in Verilator, passes here); the other 3 are the known failures `climb_opt_exchange`, `climb_crossing_refused` and `climb_r16_fault_down` | all pass | `make test` |
-| Regression rows in Verilator (`dv/vtest.list`) | 41 of 42 rows pass (every droop and thermal row and short rows of every other unit); `therm_random_1` is a known failure. 1,003 s for the builds and rows on 8 jobs, beside the simulator regression | all pass | `make test` |
+| Regression in the simulator | 258 of 260 rows pass; the other 2 are the known failures `climb_r19_cap_cut` and `climb_r21_never_fits` | all pass | `make test` |
+| Regression rows in Verilator (`dv/vtest.list`), built with coverage | 73 of 73 rows pass: every droop and thermal row, the directed test of every cover point and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.53 % under) | at most 2 % | `make test` |
@@ -173,105 +187,87 @@ requirements' figures.
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
 | Power over the cap, both rails near full scale, unequal gains | 0.00 % | at most 2 % | `make test` |
-| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80 (`climb_opt_*`) | compute 98.97 / 99.09, memory 98.97 / 99.10, mixed 99.19 / 99.00, heterogeneous 99.17 / 98.07 (low / high cap), entry-top park 98.86, exchange 95.86 | at least 97 % | `make test` |
+| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 98.97 / 98.88, memory 98.62 / 98.86, mixed 97.83 / 98.74, heterogeneous 98.81 / 97.90 (low / high cap), entry-top park 98.60, exchange 98.25 | at least 97 % | `make test` |
+| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 98.97, 99.55, 98.60; heterogeneous 99.12, 99.03, 99.02; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
+| Review cases of λ as the price of a watt | optimum inside an entry 99.11 % with no rail command in the last 15 pairs and λ within 54 of its mean (`climb_r17_inside_entry`); current limit binding 98.23 %, entry 15, current 4.78 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 98.73, 98.89, 98.93 % (`climb_r20_*`); 20 % cap cut 97.57 % with no base below the new optimum, λ late by 7 pairs (`climb_r19_cap_cut`, a known failure) | as each test states | `make test` |
 | Fast window over the cap in the same runs, and from the lowest code with the largest step bound (`climb_r13_*`) | 0.00 % in every row | at most 2 % | `make test` |
-| Energy-efficiency mode, memory-bound, against the fixed top point (`climb_effic_target` from the top code, `climb_effic_target_low` from code 80) | 62.68 % less energy per operation at 0.03 % throughput loss; 65.32 % at 0.04 % | at least 15 % less, at most 2 % loss | `make test` |
-| Memory-bound clusters parked with the − half at or above the knee (`climb_r6_effic_knee`) | 8 of 8 | 8 of 8 | `make test` |
-| Climb across the frequency range (`climb_r7_range`) | 8 pairs | within 12 pairs | `make test` |
-| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.70 %, proxy 97.02 %, climber 99.84 % | at least 90 % each | `make test` |
+| Energy-efficiency mode, memory-bound, against the fixed top point, worst of three seeds (`climb_effic_target` from the top code, `climb_effic_target_low` from code 80) | 62.68 % less energy per operation at 0.03 % throughput loss; 65.32 % at 0.04 % | at least 15 % less, at most 2 % loss | `make test` |
+| Memory-bound clusters parked with the − half at or above the knee (`climb_r6_effic_knee`, three seeds) | 8 of 8 at every seed | 8 of 8 | `make test` |
+| Climb across the frequency range (`climb_r7_range`, three seeds) | 8 pairs at every seed | within 12 pairs | `make test` |
+| Knee floor after a knee falling from code 120 to 100 without a phase flag (`climb_r22_falling_knee`) | every − half within δ above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
+| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.70 %, proxy 97.02 %, climber 99.85 % | at least 90 % each | `make test` |
 | Proxy error after calibration against measured compute power (`proxy_accuracy_steady`, `_step`) | 0.59 % steady, settled in 145 µs; 0.78 % stepping, settled in 149 µs | none given | `make test` |
 | Rail estimate answer after the climber's request (`proxy_rail_estimates`) | T + 372 cycles of the round, at most 563 cycles at 400 cycles per µs | none given | `make test` |
 | Compute load-line drop at the current limit (`r3_max_current`) | 70.5 mV against an 80 mV guard | within the guard | `make test` |
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis | u_climb 38.4, u_log 113.2, u_dvfs 126.0, u_timebase 178.2, u_limit 268.8, u_proxy 300.4, u_regs 307.5, top ports 574.9, u_therm 532.8, u_telem 545.6, u_arb 592.9, u_droop 860.5 (ps) | at least 0 | `make synth` |
-| Flops per unit | u_climb 7131, u_regs 4942, u_log 4774 (and both RAM macros), u_proxy 3419, u_dvfs 1446, u_therm 1233, u_arb 1206, u_limit 939, u_droop 525, u_telem 358, u_timebase 59 (26,032 in all) | none given | `make synth` |
-| Enable census against synthesized flops | u_proxy equal; u_limit 14 and u_climb 69 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route | die 46,348 µm², core 45,428 µm², utilization 59.6 %, 217,884 cells, 26,032 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack | setup WNS +350.1 ps at WC (TNS 0), hold WNS +11.2 ps at BC (TNS 0); setup +830.5 ps at BC, hold +74.8 ps at WC; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Routed netlist against the RTL | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values (`dv/gls/gls.list`) | run on the layout of an earlier tree, before the climber's rebuild: `smoke` and `droop_hysteresis_boundary` passed with no X on any output and no difference from the RTL; `safe_point_and_exit` and `climb_reset_mid_pair` were not run to the end. Not run on this tree | every row passes | `make pnr` |
-| Power after route, flow's default activity | 19.9 mW at WC, 30.4 mW at BC | none given | `make pnr` |
-| Line and branch coverage of the RTL over every regression row, after the exclusions of `dv/coverage_waivers.tsv` | not measured on this tree (see known issues) | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 23 of 23 pass: 22 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, and the collector's order, drop rule and round-robin service; `second_code` is a reach check within depth 40. 283 s on 8 jobs | all pass | `make formal` |
-| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 31 killed, 7 proved equivalent (6 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 39; every unit has three rows or more except the RAM wrapper (two) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores | passes in 28 minutes on a clean clone with an empty HOME, while the layout flow and synthesis ran on 4 of the same cores for most of it | within 30 minutes | `.ci/run` |
-| RTL size | 13,832 lines in 58 files, plus 3,663 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis | u_climb −51.7 (the 16×16 multiply of `u_seq` into bit 31 of its product; bit 30 at +5.5), u_log 113.4, u_limit 181.1, u_dvfs 186.8, u_timebase 214.7, u_proxy 339.7, u_regs 410.2, u_therm 482.8, u_arb 512.6, u_telem 529.9, top ports 798.1, u_droop 940.2 (ps) | at least 0 | `make synth` |
+| Flops per unit | u_climb 8185, u_regs 4945, u_log 4778 (and both RAM macros), u_proxy 3419, u_dvfs 1445, u_therm 1233, u_arb 1206, u_limit 942, u_droop 525, u_telem 358, u_timebase 59 (27,095 in all) | none given | `make synth` |
+| Enable census against synthesized flops | u_proxy equal; u_limit 16 and u_climb 67 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
+| Layout, whole block, ASAP7, 400 MHz, after route, on the RTL of the earlier tree with this tree's constraints | die 46,387 µm², core 45,439 µm², utilization 47.7 %, 156,696 cells, 26,031 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +469.2 ps at WC (TNS 0), hold WNS +14.7 ps at BC (TNS 0); setup +879.8 ps at BC, hold +49.5 ps at WC; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 1,535 (about 45,500 on an earlier tree with one clock uncertainty for setup and hold): 1,489 on input-port paths (1,484 of them on `act_count`), 43 flop to RAM macro, 3 flop to flop | none given | `make pnr` |
+| Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
+| Gate-level rows from unknown flop values (`dv/gls/gls.list`), same layout | `smoke` and `droop_hysteresis_boundary` pass with no X on any output after reset and no difference from the RTL (1,744 s for the droop row). `gls_safe_point` passed on the layout of the same RTL under the earlier constraints (4,378 s) and was not run on this one; `gls_climb_pairs` was stopped after 3,110 s without a verdict. Not run on this tree | every row passes | `make pnr` |
+| Power after route, flow's default activity, same layout | 18.6 mW at WC, 28.6 mW at BC | none given | `make pnr` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 98.5 % lines (1,159 of 1,177), 98.0 % branches (1,249 of 1,275), every cover point hit; from the rerun of the Verilator rows alone on this tree's build after the list was mended, 481 s on 8 jobs | 90 %, every cover point | `make test` |
+| Line, branch and cover-point coverage over every regression row | not completed on this tree (see known issues) | 90 %, every cover point | `make coverage` |
+| Proofs (`formal/properties.list`) | 27 of 27 pass: 25 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service and ready in reset, and `pair_in_entry` and `pair_entry` for the climber's pair stage; `second_code` and `pair_start` are reach checks within depths 40 and 166. 1,527 s on 4 jobs inside the CI run | all pass | `make formal` |
+| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 35 killed, 7 proved equivalent (6 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 43; every unit has three rows or more except the RAM wrapper (two) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | 34 minutes on this tree (33:50), failing in the Verilator rows on three renamed tests; the list was mended and the Verilator rows rerun alone (rows above), the whole run was not repeated | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`), clean clone, empty HOME, on the tree before the climber's rebuild landed | passes in 124 minutes (12,622 CPU s) while other jobs kept the machine's load at 20 to 38 | within 90 minutes | `.ci/run` |
+| RTL size | 15,225 lines in 68 files, plus 3,934 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
-- `climb_opt_exchange` reaches 95.86 % of the optimum against 97 %, the one
-  cap-and-climb scenario that misses the target after two rounds of the
-  climber's rules. While the budget cuts step-ups λ rises, but once the
-  crossing is refused it falls back to its floor within an epoch, so the two
-  poorer clusters give up their power too slowly. Limiting how fast λ may
-  fall reached about 97.5 % on the closed-loop prototype but lowered
-  `climb_opt_mixed_hi`, and crediting step-down savings to the budget reached
-  96.48 % but lowered `climb_opt_hetero_lo` to 97.29 %; neither is built.
-- `climb_crossing_refused` fails: the budget refuses the crossing into
-  entry 24 in 8 pairs, but later pairs still run in entry 24, above the
-  optimum's entry 23.
-- `climb_r16_fault_down` fails: with a clock fault held during a crossing
-  down, 4 of the 7 healthy clusters step in 8 pairs at the shipped dead band
-  of 160 (the test expects 7). At a dead band of 64 all 7 step, but
-  `climb_opt_hetero_hi` then falls to 95.93 %.
-- The climber's figures come from one LFSR seed. On the closed-loop prototype
-  the exchange and mixed scenarios moved by 1 to 3 points between seeds.
-- No proof shows that no request of a pair's half leaves the pair's V/F
-  entry. A k-induction proof of the pair stage did not decide within the time
-  tried. Every row of the climber's unit testbench checks the property in
-  simulation against an entry computed from the design's base and held codes.
+- `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb no base falls
+  below the new optimum and the row reaches 97.57 %, but λ relays about its
+  settled value by more than the test's band for 7 pairs after the fifth
+  pair, against none.
+- R21 is not built. A refused crossing keeps asking while its λ test passes,
+  whether or not it could ever fit. The rule as the review gives it lowered
+  the exchange scenario to 94.7 % at two seeds, because every cluster, the
+  poorer ones included, sits parked at the entry top asking up, so none has
+  a down verdict and the crossing stops asking before λ passes the poorer
+  clusters' ratio. `climb_r21_never_fits` fails (97.99 %, the two poorer
+  clusters at code 64 against an optimum of 78).
+- In `climb_opt_hetero_hi` the first climb, with λ at its floor and
+  headroom to spare, crosses into entry 24, and no crossing down fires while
+  the clusters of the top entry ask up or sit in their dead band. The row
+  reaches 97.90 % at its worst seed, and entry 24 allows at most 98.4 %.
+- `climb_r19_thermal` would reach 97 % with no response to the thermal
+  ceiling, because the freed power raises the optimum by only about 2 %. Only
+  its base check is meaningful.
+- The knee floor follows a falling knee by at most one step a pair and takes
+  the throughput at the old floor as the new reference. A knee that falls
+  faster than about one step a pair without a phase flag can leave a cluster
+  more than one step above its new knee (found by reasoning, not run). Only
+  δ = 4 and a fall of one code a pair were tested.
 - The range test (`climb_r7_range`) runs with no cap, so it cannot show the
   fast window's margin that the review asks of it; the cap is checked from the
   lowest code in the ten `climb_r13_*` rows instead.
-- Since the climber was rebuilt, no unit reads the limiter's current headroom
-  (`limit.i_headroom`). The current limit still acts through the limiter's
-  ceiling, and synthesis removes the register (`syn/flop_census.tsv`).
-- The knee floor of energy-efficiency mode stays where it was set while a
-  workload's knee falls without tripping the phase test, so such a cluster
-  stays above its new knee until a phase change is flagged.
-- `therm_random_1` fails in Verilator from a random start (its cycle watchdog
-  at 520,000 cycles) and passes in the simulator. Verilator's random start
-  also randomizes the plant and testbench variables, which the simulator
-  leaves at their initial values; that this is the cause is not confirmed.
-  The row is a known failure in both lists.
-- `make coverage` did not complete over every row on this tree. A partial run
-  over 60 of 181 rows gave 97.5 % lines and 97.7 % branches, and hit the five
-  cover points that earlier runs never hit (`c_no_usable_entry`,
-  `c_uncore_saturated`, `c_droop_with_bridge`, `c_pop_meets_write`,
-  `c_trip_with_events`) and the collector's two new ones.
-- Gate-level simulation of the routed netlist has passed `smoke` and one
-  droop row, on the layout of the tree before the climber's rebuild. The sequencing row (103,000 cycles) and the climber row
-  (209,000 cycles) run at about 21 cycles per CPU second, take one to three
-  hours each and have not been run to the end. `make pnr` runs the four rows
-  one after another.
-- The layout flow's figures above come from its synthesis, layout, report
-  and equivalence steps on this tree (20.5 minutes on 3 cores). Its gate-level
-  step was not run on this tree.
-- The SDC's 50 ps clock uncertainty applies to hold as well as setup, so the
-  layout inserts many hold buffers (about 45,500, a quarter of the cells, in a
-  run on an earlier tree).
-- Synthesized slack varies by up to about 200 ps between runs after unrelated
-  edits, and several units stay below 10 % of the cycle in synthesis, although
-  routed timing has more margin than synthesis reports.
-- An enable with no usable compute entry (every guarded voltage code above
-  255) passes the enable check and never reaches RUNNING. The specification
-  does not define the table top for that case. `arb_no_usable_entry` checks
-  the arbiter's outputs only while disabled.
-- The event collector's `ready` to the thermal, droop and sequencer units
-  comes from a register, so in the first cycle of a reset it still shows its
-  value from before (found by reasoning). The proofs and assertions check it
-  only from the first cycle after reset.
+- No unit reads the limiter's current headroom (`limit.i_headroom`). The
+  climber forms its own current term from the telemetry, and synthesis
+  removes the register (`syn/flop_census.tsv`).
+- `pair_in_entry` and `pair_entry` prove only the pair stage: both codes of
+  every cluster lie in the pair's V/F entry at each pair start. They assume
+  facts about the stage's inputs that the budget and gradient units
+  establish but no proof shows (usable entries from entry 0, cluster tops
+  under the table top, F_LO, values held through the slots). The request
+  selection in `lyr_climb` is checked in simulation only, by
+  `a_request_in_entry` and the climber's unit testbench.
+- A commit made while enabled that leaves no usable compute entry sets
+  TABLE_ERR_INFO bit 5 and IRQ_STATUS.TABLE_ERR, but the log records only its
+  commit event, not a table-error event (found by reasoning).
+- The bound checkers of the droop, sequencer, limiter, proxy, climber and
+  arbiter units hold look-back and look-ahead checks of the form that gave
+  false failures after one- and two-cycle resets in the telemetry, thermal
+  and register-file checkers. They reported nothing in the reset tests, but
+  were not reviewed for this fault.
 - The collector's 12-cycle service bound is derived from the proved
   round-robin order and the read spacing, not proved itself.
-- `one_in_flight` counts the smallest drain time in force since the last
-  command or answer. The specification does not say what a commit of the
-  drain time does while a command is unanswered.
-- The bound checker of the telemetry unit reports false failures of
-  `a_median_on_sample` and `a_stale_on_tick` when reset lasts exactly two
-  cycles, so the rail-estimate test holds reset for three.
 - Mutant M044 (log FIFO) is waived as equivalent without a proof. It acts
   only in the cycle after an event clear, in which the collector, which
   empties its queues on the clear, never writes. A proof would need the
@@ -286,9 +282,61 @@ weakness found by a test, a review or by reasoning.
   unknown. A cluster whose table top is below 128 then settles one code below
   its grant (`grant_at_table_top_below_128`), by the rule of the
   specification, section 10.3.
-- The RTL is about 13,800 lines, below the 16,000 to 20,000 the requirements
-  expect as a guide. Five files (`lyr_climb`, `lyr_climb_budget`,
-  `lyr_climb_grad`, `lyr_limit`, `lyr_proxy`) hold 616 to 652 lines of logic,
-  near the split size.
-- No release is named: the cap-and-climb target, coverage and gate-level
-  simulation above are not met on this tree.
+- The port constraints assume that the SoC balances its clock tree to the
+  sinks of this block, so inputs are launched and outputs captured on a
+  virtual clock (`clk_soc`) with 240 to 300 ps of source latency, the
+  slow-corner insertion delay of the layout. The specification does not state
+  this integration rule, and the values must follow the clock tree when it
+  changes.
+- 1,484 of the 1,535 hold buffers sit on the `act_count` inputs of the
+  proxy's capture bank, where routed hold slack is about 145 ps. The hold
+  repair after global routing inserted them in one step that found only three
+  endpoints below its 15 ps margin. The cause was not found.
+- The layout, routed equivalence and gate-level figures come from the tree
+  before this release's climber, limiter, proxy and register changes (the
+  RTL of the earlier tree with the present constraints). `make pnr` was not
+  run on this tree.
+- `gls_climb_pairs` (77,000 cycles) has not been run to the end at gate
+  level, and `gls_safe_point` passed only on an earlier layout of the same
+  RTL. At about 27 cycles per CPU second no row with a commit finishes
+  within 30 minutes, because the first commit waits for the 100 µs epoch set
+  at reset (40,000 cycles).
+- Synthesis misses the clock in `u_climb` by 51.7 ps at the slow corner, on
+  bit 31 of the 16×16 multiply of `u_seq`, whose final adder synthesis builds
+  as a carry chain. The same path met the clock by 1.8 to 38.4 ps in
+  synthesis runs of other trees this release, and synthesized slack varies by
+  up to about 200 ps between runs after unrelated edits. The product register
+  follows the operand register directly, so the fix is a two-stage multiply,
+  which moves every climber product one slot later, and it was not made.
+- `.ci/run` on eight cores took 34 minutes on this tree, over the 30-minute
+  target, with a synthesis run and a coverage run beside it for its first
+  ten minutes. The simulator regression (260
+  rows, among them the climber's rows at two more seeds), the Verilator rows
+  with coverage, the mutants and the proofs share the cores, and the
+  Verilator rows end last. That run failed in the Verilator rows, which
+  still named three tests this release renamed; after the list was mended,
+  the Verilator rows and the coverage gate were run again alone on the same
+  build and passed (results above). The whole of `.ci/run` was not run again.
+- `.ci/run` on two cores (a clean clone with an empty HOME, `taskset` to two
+  cores) took 124 minutes, over the 90-minute target and CI's 120-minute
+  stop. It ran while other jobs kept the machine's load at 20 to 38, so the
+  two pinned cores were shared, and it ran on a tree before the climber's
+  rebuild landed. The Verilator build of the testbench (4,507 s of wall time)
+  and the Verilator rows were its longest path. No row was moved out of CI,
+  because no cut was measured in time, and it was not run again.
+- `make coverage` over every regression row did not complete on this tree.
+  A run stopped after 101 of 213 rows (the unit testbench rows and the
+  register, sequencing and power rows) gave 99.6 % lines, 97.1 % branches and
+  52 of 66 cover points. CI's own gate over the Verilator rows is in the
+  results above.
+- The exclusion of the default arm of the sequencer state case
+  (`rtl/lyr_dvfs_ctrl.sv`) says the arm cannot be reached, but the Verilator
+  rows counted one hit there. A `+RANDSTATE` row evaluating the case before
+  reset is the likely cause, not confirmed.
+- The RTL is about 15,200 lines, below the 16,000 to 20,000 the requirements
+  expect as a guide. The largest climber file, `lyr_climb`, holds 599 lines
+  of logic, near the split size.
+- No release is named: R21 and `climb_r19_cap_cut` above are not met on this
+  tree, synthesis misses the clock in the climber, the layout and gate-level
+  simulation were not run on this tree, and CI has not been shown within 30
+  minutes on eight cores or 90 minutes on two.
