@@ -580,6 +580,34 @@ code, the compute rail rises to its highest code and a start-up in progress
 completes there. A commit made while disabled is not tested, because the next
 enable tests it.
 
+.. rubric:: Events
+
+The register file logs the events below as source 0 of the log (section
+15.4). Each has INDEX 0.
+
+====  ============  ==================================================  ===================
+Code  Event         Raised by                                           DATA
+====  ============  ==================================================  ===================
+0x01  EV_COMMIT     A commit (section 6)                                0
+0x02  EV_ENABLE     An enable check that passes                         0
+0x03  EV_DISABLE    A CTRL write that clears EN while enabled           0
+0x04  EV_TABLE_ERR  An enable check that refuses the enable, or a       TABLE_ERR_INFO as
+                    commit made while enabled that leaves no usable     written (0x0020
+                    compute entry                                       after a commit)
+====  ============  ==================================================  ===================
+
+In each cycle the register file chooses at most one event, which it presents
+in the next cycle. A control event is chosen in its own cycle, that is the
+outcome of an enable check in the check cycle and a disable in the access
+cycle of its CTRL write. A commit event is chosen in the commit cycle, or in
+the first later cycle without a control event. The table error of a commit
+that leaves no usable compute entry is chosen in the first cycle after its
+commit event was chosen that holds no control event. Its EV_COMMIT is
+therefore always logged first, and with no control event near a commit in
+cycle *t* the two events are presented in cycles *t* + 1 and *t* + 2.
+Commits are at least one epoch apart, so the events of one commit are
+presented before the next commit is made.
+
 5.4 Shadowed registers
 ----------------------
 
@@ -766,6 +794,9 @@ Commit in the cycle of the CTRL write that sets EN    The enable check tests the
                                                       LL_GUARD_C.
 Commit in the check cycle of an enable that passes    The commit is tested as one made while
                                                       enabled (section 5.3).
+Commit in the check cycle of an enable, or in the      The control event is logged first, then
+access cycle of a disable                             EV_COMMIT and any EV_TABLE_ERR of the
+                                                      commit (section 5.3).
 APB read of a counter in the cycle it increments      The value before the increment.
 IRQ_ENABLE written in the cycle a status bit is set   ``irq`` follows both one cycle later.
 ====================================================  ========================================
@@ -3041,6 +3072,10 @@ Source  Unit      Codes           Ready
 ======  ========  ==============  =====
 
 An event of a source without a ready is taken in the cycle it is presented.
+A unit presents at most one event per cycle, so the events that one cause
+raises together, such as EV_COMMIT and EV_TABLE_ERR of a commit (section 5.3),
+are presented and taken in separate cycles in the unit's own order, and each
+is handled by the rules below.
 The ready of source *s* is high in cycle *t* + 1 when queue *s* holds fewer
 than four events at the end of cycle *t*, or when the FIFO holds 128 entries
 in cycle *t*. It is low in every reset cycle and in the first cycle after

@@ -548,19 +548,34 @@ module lyr_regs
   // ==========================================================================
   // Events
   // ==========================================================================
-  // A commit that meets a control event is held until the first cycle without
-  // one, because the log takes a single event per cycle from each source
+  // The source presents one event per cycle. A control event goes first, a
+  // commit event waits for the first cycle without one, and the table error of
+  // a commit that leaves no usable entry waits for the cycle after its commit
+  // event.
   event_t ev_q;
   logic   commit_event_wait_q;
+  logic   table_event_wait_q;
   logic   ctrl_event;
+  logic   commit_event;
+  logic   table_event;
 
-  assign ctrl_event = check_pending_q || disable_now;
+  assign ctrl_event   = check_pending_q || disable_now;
+  assign commit_event = commit_now || commit_event_wait_q;
+  assign table_event  = commit_unusable || table_event_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_event_wait_q <= 1'b0;
     end else begin
-      commit_event_wait_q <= ctrl_event && (commit_now || commit_event_wait_q);
+      commit_event_wait_q <= ctrl_event && commit_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_event_wait_q <= 1'b0;
+    end else begin
+      table_event_wait_q <= table_event && (ctrl_event || commit_event);
     end
   end
 
@@ -579,9 +594,13 @@ module lyr_regs
       end else if (disable_now) begin
         ev_q.valid <= 1'b1;
         ev_q.code  <= EV_DISABLE;
-      end else if (commit_now || commit_event_wait_q) begin
+      end else if (commit_event) begin
         ev_q.valid <= 1'b1;
         ev_q.code  <= EV_COMMIT;
+      end else if (table_event) begin
+        ev_q.valid <= 1'b1;
+        ev_q.code  <= EV_TABLE_ERR;
+        ev_q.data  <= 16'(1) << TERR_NO_USABLE;
       end
     end
   end

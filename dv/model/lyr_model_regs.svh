@@ -77,6 +77,13 @@ endfunction
 // ----------------------------------------------------------------------------
 // Register file model
 // ----------------------------------------------------------------------------
+// Events of the register file (source 0)
+localparam int unsigned REG_EVENT_SOURCE = 0;
+localparam logic [7:0] REG_EV_COMMIT = 8'h01;
+localparam logic [7:0] REG_EV_ENABLE = 8'h02;
+localparam logic [7:0] REG_EV_DISABLE = 8'h03;
+localparam logic [7:0] REG_EV_TABLE_ERR = 8'h04;
+
 class lyr_reg_model;
 
   reg_desc_t        regs                   [$];
@@ -88,6 +95,11 @@ class lyr_reg_model;
   bit               commit_pending;
   logic      [31:0] irq_status;
   logic      [ 5:0] table_err_info;
+
+  // Events of source 0 in the order they are presented, as {code, index,
+  // data}. The events of a commit that meets a control event wait for it.
+  logic      [27:0] events                 [$];
+  logic      [27:0] commit_held            [$];
 
   function new();
     build_map();
@@ -304,6 +316,8 @@ class lyr_reg_model;
     irq_status         = '0;
     table_err_info     = '0;
     value[ADDR_STATUS] = status_value();
+    events.delete();
+    commit_held.delete();
   endfunction
 
   function logic [31:0] status_value();
@@ -370,7 +384,12 @@ class lyr_reg_model;
   // ==========================================================================
   // Commit at an epoch boundary
   // ==========================================================================
-  function void commit();
+  // A commit in the same cycle as a control event (the check cycle of an
+  // enable, or the access cycle of a disable) takes meets_control. Its events
+  // are then presented after that control event, which the next CTRL write
+  // supplies.
+  function void commit(input bit meets_control = 1'b0);
+    logic [27:0] made[$];
     if (!commit_pending) begin
       return;
     end
@@ -383,9 +402,18 @@ class lyr_reg_model;
     irq_status[IRQ_BIT_COMMIT_DONE] = 1'b1;
 
     // A commit made while enabled tests the new guard as an enable would
+    made.push_back({REG_EV_COMMIT, 4'h0, 16'h0});
     if (enabled) begin
       table_err_info[TERR_NO_USABLE] = first_unusable();
-      if (first_unusable()) irq_status[IRQ_BIT_TABLE_ERR] = 1'b1;
+      if (first_unusable()) begin
+        irq_status[IRQ_BIT_TABLE_ERR] = 1'b1;
+        made.push_back({REG_EV_TABLE_ERR, 4'h0, 16'(table_err_info)});
+      end
+    end
+    if (meets_control) begin
+      commit_held = made;
+    end else begin
+      events = {events, made};
     end
   endfunction
 
@@ -454,16 +482,23 @@ class lyr_reg_model;
       return;
     end
     if (!next[CTRL_EN]) begin
+      if (enabled) begin
+        events.push_back({REG_EV_DISABLE, 4'h0, 16'h0});
+      end
       enabled = 1'b0;
     end else if (!enabled) begin
       table_err_info = enable_errors();
       if (table_err_info == '0) begin
         enabled = 1'b1;
+        events.push_back({REG_EV_ENABLE, 4'h0, 16'h0});
       end else begin
         next[CTRL_EN] = 1'b0;
         irq_status[IRQ_BIT_TABLE_ERR] = 1'b1;
+        events.push_back({REG_EV_TABLE_ERR, 4'h0, 16'(table_err_info)});
       end
     end
+    events = {events, commit_held};
+    commit_held.delete();
     value[ADDR_CTRL] = next;
   endfunction
 

@@ -933,6 +933,161 @@ task automatic test_enable_refused();
 endtask
 
 // ----------------------------------------------------------------------------
+// Events of the register file
+// ----------------------------------------------------------------------------
+longint regs_event_cycles[$];
+
+task automatic regs_watch_events();
+  forever begin
+    @(posedge clk);
+    if (u_dut.event_bus.ev_regs.valid === 1'b1) begin
+      regs_event_cycles.push_back(current_cycle() - 1);
+    end
+  end
+endtask
+
+// Pops the FIFO and compares the entries of source 0 with the model's events,
+// in order. With consecutive set the events must have been presented in
+// consecutive cycles, from the cycle after first_tick when it is not 0.
+task automatic regs_check_events(input string where, input longint first_tick = 0,
+                                 input bit consecutive = 1'b1);
+  logic [31:0] count;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [27:0] logged[$];
+  longint      first;
+  int          pops;
+
+  wait_cycles(32);
+  pops = 0;
+  apb_read_ok(ADDR_LOG_FIFO_COUNT, count);
+  while (count[7:0] != 0 && pops < 256) begin
+    apb_read_ok(ADDR_LOG_FIFO_LOW, low);
+    apb_read_ok(ADDR_LOG_FIFO_HIGH, high);
+    if (low[31:28] == 4'(REG_EVENT_SOURCE)) logged.push_back(low[27:0]);
+    pops++;
+    apb_read_ok(ADDR_LOG_FIFO_COUNT, count);
+  end
+
+  if (logged.size() != reg_model.events.size()) begin
+    error($sformatf("%s: %0d events of source 0 logged, expected %0d", where, logged.size(),
+                    reg_model.events.size()));
+  end
+  foreach (reg_model.events[n]) begin
+    if (n < logged.size() && logged[n] !== reg_model.events[n]) begin
+      error($sformatf("%s: event %0d code 0x%02h data 0x%04h, expected code 0x%02h data 0x%04h",
+                      where, n, logged[n][27:20], logged[n][15:0], reg_model.events[n][27:20],
+                      reg_model.events[n][15:0]));
+    end
+  end
+
+  if (regs_event_cycles.size() != reg_model.events.size()) begin
+    error($sformatf("%s: %0d events of source 0 presented, expected %0d", where,
+                    regs_event_cycles.size(), reg_model.events.size()));
+  end else if (consecutive && regs_event_cycles.size() > 0) begin
+    first = (first_tick != 0) ? first_tick + 1 : regs_event_cycles[0];
+    foreach (regs_event_cycles[n]) begin
+      if (regs_event_cycles[n] != first + n) begin
+        error($sformatf("%s: event %0d presented in cycle %0d, expected %0d", where, n,
+                        regs_event_cycles[n], first + n));
+      end
+    end
+  end
+
+  reg_model.events.delete();
+  regs_event_cycles.delete();
+endtask
+
+// A commit made while enabled that leaves no usable compute entry logs its
+// commit event and then a table error with TABLE_ERR_INFO bit 5, also when it
+// meets an enable check or a disable. A commit that restores the entry, or one
+// made while disabled, logs only its commit event.
+task automatic test_guard_commit_no_usable_entry_event();
+  vf_table_t table_value;
+  vcode_t    guard_none;
+  longint    first_tick;
+  longint    period;
+  longint    tick;
+  logic [31:0] drops;
+
+  regs_quiet_reset();
+  set_max_cycles(40 * DEFAULT_EPOCH_US * DEFAULT_CYCLES_PER_US);
+  fork
+    regs_watch_events();
+  join_none
+  short_epochs(first_tick, period);
+  table_value = default_vf_table();
+  model_program_tables(table_value, table_value, table_value[0].fcode, table_value[0].vcode,
+                       table_value[0].vcode);
+  guard_none = VCODE_W'(256 - int'(table_value[0].vcode));
+  regs_check_events("before the enable");
+
+  // Running
+  check_write(ADDR_CTRL, 32'h1 << CTRL_EN);
+  quiet_valid = 1'b0;
+  regs_check_events("enable");
+  check_write(ADDR_RAIL_CFG, 32'(guard_none));
+  check_write(ADDR_COMMIT, 32'h1);
+  model_wait_commit(2 * period);
+  check_read(ADDR_TABLE_ERR_INFO);
+  check_read(ADDR_IRQ_STATUS);
+  regs_check_events("guard committed while running");
+
+  check_write(ADDR_RAIL_CFG, 32'h0);
+  check_write(ADDR_COMMIT, 32'h1);
+  model_wait_commit(2 * period);
+  check_read(ADDR_TABLE_ERR_INFO);
+  regs_check_events("guard restored");
+
+  // Disable in the commit cycle
+  check_write(ADDR_RAIL_CFG, 32'(guard_none));
+  check_write(ADDR_COMMIT, 32'h1);
+  tick = next_tick(first_tick, period, 64);
+  wait_until_cycle(tick - 1);
+  reg_model.commit(1'b1);
+  check_write(ADDR_CTRL, 32'h0);
+  check_read(ADDR_TABLE_ERR_INFO);
+  regs_check_events("disable in the commit cycle", tick);
+
+  // Commit while disabled
+  check_write(ADDR_RAIL_CFG, 32'h0);
+  check_write(ADDR_COMMIT, 32'h1);
+  model_wait_commit(2 * period);
+  regs_check_events("guard restored while disabled");
+
+  // Commit in the check cycle of an enable that passes
+  check_write(ADDR_RAIL_CFG, 32'(guard_none));
+  check_write(ADDR_COMMIT, 32'h1);
+  tick = next_tick(first_tick, period, 64);
+  wait_until_cycle(tick - 2);
+  check_write(ADDR_CTRL, 32'h1 << CTRL_EN);
+  reg_model.commit();
+  check_read(ADDR_CTRL);
+  check_read(ADDR_TABLE_ERR_INFO);
+  regs_check_events("commit in the check cycle", tick);
+
+  // Commit in the cycle of the CTRL write that sets EN, which the check then
+  // refuses on the new guard
+  check_write(ADDR_CTRL, 32'h0);
+  check_write(ADDR_RAIL_CFG, 32'h0);
+  check_write(ADDR_COMMIT, 32'h1);
+  model_wait_commit(2 * period);
+  regs_check_events("disable and restore", 0, 1'b0);
+  check_write(ADDR_RAIL_CFG, 32'(guard_none));
+  check_write(ADDR_COMMIT, 32'h1);
+  tick = next_tick(first_tick, period, 64);
+  wait_until_cycle(tick - 1);
+  reg_model.commit();
+  check_write(ADDR_CTRL, 32'h1 << CTRL_EN);
+  check_read(ADDR_CTRL);
+  check_read(ADDR_TABLE_ERR_INFO);
+  regs_check_events("commit in the cycle of the enable write", tick);
+
+  apb_read_ok(ADDR_LOG_DROP, drops);
+  if (drops != 0) error($sformatf("LOG_DROP %0d", drops));
+endtask
+
+// ----------------------------------------------------------------------------
 // Interrupt pin
 // ----------------------------------------------------------------------------
 task automatic write_enable_and_check_irq(input logic [31:0] enable_mask);
@@ -1328,6 +1483,7 @@ task automatic run_regs_test(input string name, output bit found);
     "commit_atomic":      test_commit_atomic();
     "commit_same_cycle":  test_commit_same_cycle();
     "enable_refused":     test_enable_refused();
+    "guard_commit_no_usable_entry_event": test_guard_commit_no_usable_entry_event();
     "irq_set_clear":      test_irq_set_clear();
     "regmap_header":      test_regmap_header();
     "reset_mid_traffic":  test_reset_mid_traffic();
