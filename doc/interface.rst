@@ -3288,3 +3288,36 @@ Event taken into a full source queue (FIFO full, or a      Newest event dropped,
 burst past the bound of section 15.4)                     LOG_OVERFLOW interrupt
 All sensors of a monitored zone stale                     Zone held at THERM_FLOOR until a fresh sample
 ========================================================  ==================================================
+
+17 Integration
+==============
+
+17.1 Clock tree balance
+-----------------------
+
+The SoC must balance its clock tree to the sinks of this block. The SoC flops
+that drive the inputs of ``lyr_pmc`` and capture its outputs must then see
+about the same clock insertion delay as the flops inside the block, and the
+port timing below holds only under that rule. The block is timed with these
+flops on a virtual clock whose source latency spans the insertion delay of
+the block's routed clock tree at the slow corner. The values must be updated
+whenever that clock tree changes.
+
+The table below gives the values that the port constraints assume, at
+400 MHz (2,500 ps).
+
+==================================  ==============  ========================================
+Quantity                            Value           Note
+==================================  ==============  ========================================
+SoC clock source latency            240 ps early,   Spans the block's routed tree, 241 to
+                                    300 ps late     293 ps at the slow corner
+Input and output delay, maximum     1,000 ps        40 % of the cycle on the SoC side
+Input and output delay, minimum     125 ps          5 % of the cycle
+``rst_n`` input delay, maximum      250 ps          From a reset synchronizer flop placed
+                                                    beside the block
+==================================  ==============  ========================================
+
+At the fast corner both trees are about 100 ps shorter, and one pair of
+latency values serves both corners. A SoC that cannot balance its tree to
+these sinks must add the difference to the port budgets, and the block must
+be timed again with the new latency.

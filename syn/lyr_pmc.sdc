@@ -24,9 +24,10 @@ create_clock -name clk -period $clk_period $clk_port
 # clock tree step on.
 set_clock_latency $clk_tree_estimate [get_clocks clk]
 
-# The SoC balances its clock tree to the sinks of this block, so at each
-# corner the flops that launch the inputs and capture the outputs see about
-# the insertion delay of the flops inside. They run on a virtual clock with
+# The SoC balances its clock tree to the sinks of this block, as the
+# interface specification requires in section 17.1 (Clock tree balance), so
+# at each corner the flops that launch the inputs and capture the outputs see
+# about the insertion delay of the flops inside. They run on a virtual clock with
 # that source latency. One pair of values serves both corners, so it is the
 # routed spread of the slow corner (241 to 293 ps). At the fast corner both
 # trees are about 100 ps shorter. The inputs then meet hold on their 125 ps
