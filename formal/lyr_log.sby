@@ -11,6 +11,7 @@ queue_order
 drop_rule
 ready_reset
 no_starve
+service_bound
 
 [options]
 mode prove
@@ -18,6 +19,7 @@ queue_order: depth 3
 drop_rule: depth 3
 ready_reset: depth 3
 no_starve: depth 3
+service_bound: depth 4
 
 [engines]
 count_range: abc pdr
@@ -28,6 +30,7 @@ queue_order: smtbmc yices
 drop_rule: smtbmc yices
 ready_reset: smtbmc yices
 no_starve: smtbmc yices
+service_bound: smtbmc yices
 
 [script]
 count_range:   read_slang -D CHECK_COUNT_RANGE -f lyr_log.f --top lyr_log_formal
@@ -38,6 +41,7 @@ queue_order:   read_slang -D CHECK_QUEUE_ORDER -f lyr_log.f --top lyr_log_formal
 drop_rule:     read_slang -D CHECK_DROP_RULE -f lyr_log.f --top lyr_log_formal
 ready_reset:   read_slang -D CHECK_DROP_RULE -D FREE_RESET -f lyr_log.f --top lyr_log_formal
 no_starve:     read_slang -D CHECK_NO_STARVE -f lyr_log.f --top lyr_log_formal
+service_bound: read_slang -D CHECK_SERVICE_BOUND -f lyr_log.f --top lyr_log_formal
 prep -top lyr_log_formal
 
 [files]

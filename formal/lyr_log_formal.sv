@@ -457,4 +457,97 @@ module lyr_log_formal
   assert property (@(posedge clk) !rst_n || (count_q == u_fifo.level_q));
 `endif
 
+`ifdef CHECK_SERVICE_BOUND
+  // --------------------------------------------------------------------------
+  // Service time
+  // --------------------------------------------------------------------------
+  // A queue waits in a cycle in which it holds an event, the FIFO holds fewer
+  // than 128 entries, no clear acts and the queue is not written. Each such
+  // cycle carries a write of another queue or a head refill, counted apart.
+  localparam int unsigned SERVICE_BOUND = 12;
+
+  logic [NUM_EVENT_SRC-1:0]      waiting;
+  logic [NUM_EVENT_SRC-1:0][3:0] wait_q;
+  logic [NUM_EVENT_SRC-1:0][3:0] wait_others_q;
+  logic [NUM_EVENT_SRC-1:0][2:0] wait_refills_q;
+  logic [              1:0]      pop_gap_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      waiting[s] = (queue_q[s] != '0) && !written[s] && !clear && (count_q != level_t'(DEPTH));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+      if (!rst_n || !waiting[s]) begin
+        wait_q[s]         <= '0;
+        wait_others_q[s]  <= '0;
+        wait_refills_q[s] <= '0;
+      end else begin
+        wait_q[s]         <= wait_q[s] + 1'b1;
+        wait_others_q[s]  <= wait_others_q[s] + 4'(fifo_write);
+        wait_refills_q[s] <= wait_refills_q[s] + 3'(!fifo_write);
+      end
+    end
+  end
+
+  // Cycles since the last pop, saturating at 2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_gap_q <= 2'd2;
+    end else if (pop_due_q) begin
+      pop_gap_q <= 2'd0;
+    end else if (pop_gap_q != 2'd2) begin
+      pop_gap_q <= pop_gap_q + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_EVENT_SRC; s++) begin : g_service
+    p_service_bound :
+    assert property (@(posedge clk) !rst_n || (wait_q[s] <= 4'(SERVICE_BOUND - 1)));
+
+    // Induction helpers: the waiting cycles split into other writes, at most
+    // seven, and refills, which are three cycles apart
+    h_split :
+    assert property (@(posedge clk)
+        !rst_n || (wait_q[s] == wait_others_q[s] + 4'(wait_refills_q[s])));
+
+    h_others :
+    assert property (@(posedge clk) !rst_n || (wait_others_q[s] <= others_q[s]));
+
+    h_refills :
+    assert property (@(posedge clk)
+        !rst_n || ((6'(wait_refills_q[s]) * 6'd3 + 6'(pop_gap_q)) <= (6'(wait_q[s]) + 6'd2)));
+
+    h_no_starve :
+    assert property (@(posedge clk) !rst_n || (others_q[s] <= 4'd7));
+
+    h_closer :
+    assert property (@(posedge clk)
+        !rst_n || (queue_q[s] == '0) ||
+        ((others_q[s] + 4'(SRC_W'(SRC_W'(s) - u_collect.last_q - 1'b1))) <= 4'd7));
+
+    h_level :
+    assert property (@(posedge clk) !rst_n || (4'(queue_q[s]) == 4'(u_collect.level_q[s])));
+  end
+
+  h_work_conserving :
+  assert property (@(posedge clk)
+      !rst_n || (queue_q == '0) || (count_q == level_t'(DEPTH)) || clear ||
+      (pop_due_q && (count_q != level_t'(1))) || fifo_write);
+
+  h_pop_read :
+  assert property (@(posedge clk) !rst_n || !pop_due_q || read_history_q[0]);
+
+  h_gap_first :
+  assert property (@(posedge clk) !rst_n || (pop_gap_q != 2'd0) || read_history_q[1]);
+
+  h_gap_second :
+  assert property (@(posedge clk) !rst_n || (pop_gap_q == 2'd2) || !read_history_q[0]);
+
+  h_count :
+  assert property (@(posedge clk) !rst_n || (count_q == u_fifo.level_q));
+`endif
+
 endmodule

@@ -184,6 +184,7 @@ module lyr_log_sva
   // Collector: every stored event is written once, in order per source
   // --------------------------------------------------------------------------
   localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned SERVICE_BOUND = 12;
 
   logic full_before;
 
@@ -248,6 +249,24 @@ module lyr_log_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       (pending[s] && fifo_write && !written[s]) |-> (others_written < NUM_EVENT_SRC - 1))
     else $error("queue %0d passed over by %0d writes", s, others_written + 1);
+
+    // Cycles in a row in which this queue holds an event and the FIFO has
+    // room, without a write of it
+    int unsigned service_wait;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !pending[s] || written[s] || full || clear_events) begin
+        service_wait <= 0;
+      end else begin
+        service_wait <= service_wait + 1;
+      end
+    end
+
+    a_service_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (pending[s] && !written[s] && !full && !clear_events) |-> (service_wait < SERVICE_BOUND - 1))
+    else $error("queue %0d not written for %0d cycles with room in the FIFO", s,
+                $sampled(service_wait) + 1);
   end
 
   a_collector_progress :
