@@ -692,12 +692,13 @@ task automatic test_climb_r21_never_fits();
 endtask
 
 // ============================================================================
-// R22: memory ceiling falling slowly in energy-efficiency mode
+// R22: memory ceiling falling without a phase flag in energy-efficiency mode
 // ============================================================================
-// After the R6 start, the knee of every cluster falls one code per pair from
-// 120 to 100. Within PRICE_KNEE_PAIRS of the last fall each down half must lie
-// at or above the new knee and within one step of it, and the bases must then
-// hold still at the steady knee. No pair may be flagged by the phase test.
+// After the R6 start, the knee of every cluster falls by fall codes at each
+// pair tick from 120 to 100. Within PRICE_KNEE_PAIRS of the last fall each down
+// half must lie at or above the new knee and within one step of it, and the
+// bases must then hold still at the steady knee. No pair may be flagged by the
+// phase test.
 task automatic price_set_knee(input int knee);
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     u_plant.set_workload(c, "memory", u_plant.ceff_nf[c], u_plant.ops_per_cycle[c],
@@ -706,14 +707,15 @@ task automatic price_set_knee(input int knee);
   end
 endtask
 
-task automatic test_climb_r22_falling_knee();
+task automatic price_falling_knee(input string name, input string scenario, input int fall);
   int discards;
   int misplaced;
   int moved;
   int first;
   int down;
+  int worst;
 
-  clb_setup("dv/tests/cases/climb_r22.scn", MODE_FIXED, clb_table_top());
+  clb_setup(scenario, MODE_FIXED, clb_table_top());
   clb_wait_epochs(4);
   clb_enter_mode(MODE_EFFIC);
   price_log.delete();
@@ -723,16 +725,18 @@ task automatic test_climb_r22_falling_knee();
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
   discards = price_log[$].discards;
 
-  // Falling knee, one code at each pair tick
-  for (int knee = PRICE_KNEE_HIGH - 1; knee >= int'(PRICE_KNEE_LOW); knee--) begin
+  // Falling knee, fall codes at each pair tick
+  for (int knee = PRICE_KNEE_HIGH - fall; knee >= int'(PRICE_KNEE_LOW); knee -= fall) begin
     @(clb_pair_tick);
     price_set_knee(knee);
   end
   price_run_pairs(PRICE_KNEE_PAIRS);
 
   misplaced = 0;
+  worst     = 0;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     down = price_log[$].base[c] - CLB_DELTA;
+    if (down - int'(PRICE_KNEE_LOW) > worst) worst = down - int'(PRICE_KNEE_LOW);
     if (down < int'(PRICE_KNEE_LOW) || down > int'(PRICE_KNEE_LOW) + CLB_DELTA) begin
       misplaced++;
       error($sformatf("%0d pairs after the knee reached %0d: cluster %0d base %0d (down half %0d)",
@@ -754,9 +758,10 @@ task automatic test_climb_r22_falling_knee();
       end
     end
   end
-  $display("METRIC climb_r22_misplaced_clusters %0d clusters target 0", misplaced);
-  $display("METRIC climb_r22_moved_clusters %0d clusters target 0", moved);
-  $display("METRIC climb_r22_discards %0d pairs target 0", price_log[$].discards - discards);
+  $display("METRIC %s_misplaced_clusters %0d clusters target 0", name, misplaced);
+  $display("METRIC %s_worst_down_half_above_knee %0d codes target %0d", name, worst, CLB_DELTA);
+  $display("METRIC %s_moved_clusters %0d clusters target 0", name, moved);
+  $display("METRIC %s_discards %0d pairs target 0", name, price_log[$].discards - discards);
   if (price_log[$].discards != discards) begin
     error($sformatf("%0d pairs discarded while the knee fell", price_log[$].discards - discards));
   end
@@ -833,7 +838,11 @@ task automatic run_price_test(input string name, output bit found);
     "climb_r20_from_thermal":   test_climb_r20_mode_change(MODE_THERMAL, "climb_r20_from_thermal");
     "climb_r20_from_fixed":     test_climb_r20_mode_change(MODE_FIXED, "climb_r20_from_fixed");
     "climb_r21_never_fits":     test_climb_r21_never_fits();
-    "climb_r22_falling_knee":   test_climb_r22_falling_knee();
+    "climb_r22_falling_knee":   price_falling_knee("climb_r22", "dv/tests/cases/climb_r22.scn", 1);
+    "climb_r22_falling_knee_fast":
+    price_falling_knee("climb_r22_fast", "dv/tests/cases/climb_r22_fast.scn", 2);
+    "climb_r22_falling_knee_steep":
+    price_falling_knee("climb_r22_steep", "dv/tests/cases/climb_r22_fast.scn", 5);
     "climb_lambda_clamp":       test_climb_lambda_clamp();
     default:                    found = 1'b0;
   endcase
