@@ -66,12 +66,16 @@ module lyr_droop_sva
   // ==========================================================================
   // Per-cluster properties
   // ==========================================================================
+  // The attempt at the edge that releases reset is not disabled. Checks that
+  // look back need past_valid, and checks that look ahead need rst_n in their
+  // first cycle, because a reset edge clears what they would see.
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
 
     // A registered code below the threshold is answered in the next cycle,
     // which is two cycles after the pin and inside the 4-cycle bound.
     a_stretch_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) past_valid && ($past(
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && past_valid && ($past(
         tmargin[c]
     ) < thresh) && stretch_en |=> stretch_req[c])
     else $error("cluster %0d: no stretch two cycles after a code below the threshold", c);
@@ -99,14 +103,15 @@ module lyr_droop_sva
     else $error("cluster %0d: throttle below the droop level during droop", c);
 
     a_oc_merge :
-    assert property (@(posedge clk) disable iff (!rst_n) oc_alert |=> (throttle_level[c] >= $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && oc_alert |=> (throttle_level[c] >= $past(
         oc_level
     )))
     else $error("cluster %0d: throttle below the overcurrent level", c);
 
     a_bridge_merge :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bridge_req[c] |=> (throttle_level[c] >= $past(
+      rst_n && bridge_req[c] |=> (throttle_level[c] >= $past(
         bridge_level
     )))
     else $error("cluster %0d: throttle below the bridge level", c);
@@ -114,7 +119,7 @@ module lyr_droop_sva
     // With no overcurrent or bridge term, an idle cluster only ramps down
     a_ramp_down :
     assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid && !droop_active[c] && !oc_alert && !bridge_req[c] && !oc_prev &&
+      rst_n && past_valid && !droop_active[c] && !oc_alert && !bridge_req[c] && !oc_prev &&
       !bridge_prev[c] && throttle_en
       |=> droop_active[c] || ((throttle_level[c] <= $past(
         throttle_level[c]
@@ -134,11 +139,13 @@ module lyr_droop_sva
     else $error("cluster %0d: droop count moved without a droop start", c);
 
     a_irq_on_start :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(droop_active[c]) |-> irq)
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
+        droop_active[c]
+    ) |-> irq)
     else $error("cluster %0d: droop start without the interrupt pulse", c);
 
     c_start_in_ramp :
-    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         droop_active[c]
     ) && ($past(
         throttle_level[c]
@@ -160,7 +167,7 @@ module lyr_droop_sva
   else $error("droop event with code %0h index %0d", ev_code, ev_index);
 
   c_two_starts :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid && $countones(
       droop_active & ~$past(droop_active)
   ) > 1);
 
