@@ -65,27 +65,44 @@ module lyr_dvfs_sva
   end
 
   // --------------------------------------------------------------------------
+  // Edges out of reset
+  // --------------------------------------------------------------------------
+  // The attempt at the edge that releases reset is not disabled. Checks that
+  // look back need past_valid, and checks that look ahead need rst_n in their
+  // first cycle, because a reset edge clears what they would see.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Clock handshakes
   // --------------------------------------------------------------------------
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     a_code_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) freq_req[c] |=> (!freq_req[c] || $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && freq_req[c] |=> (!freq_req[c] || $stable(
         freq_code[c]
     )))
     else $error("cluster %0d: freq_code changed while freq_req high", c);
 
     a_req_holds_for_ack :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (freq_req[c] && !freq_ack[c]) |=> freq_req[c])
+      rst_n && (freq_req[c] && !freq_ack[c]) |=> freq_req[c])
     else $error("cluster %0d: freq_req fell without freq_ack", c);
 
     a_no_req_while_ack :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!freq_req[c] && freq_ack[c]) |=> !freq_req[c])
+      rst_n && (!freq_req[c] && freq_ack[c]) |=> !freq_req[c])
     else $error("cluster %0d: freq_req rose while freq_ack high", c);
 
     a_raise_fits_floor :
-    assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && ($rose(
         freq_req[c]
     ) && (freq_code[c] > fcode_ack[c])) |-> (req_eff[c] <= $past(
         fmax_floor_ref
@@ -101,12 +118,12 @@ module lyr_dvfs_sva
 
     a_fault_no_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (clk_fault[c] && !freq_req[c]) |=> !freq_req[c])
+      rst_n && (clk_fault[c] && !freq_req[c]) |=> !freq_req[c])
     else $error("cluster %0d: request issued with a clock fault", c);
 
     a_ack_completes :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (freq_req[c] && freq_ack[c]) |=> (!freq_req[c] && (fcode_ack[c] == $past(
+      rst_n && (freq_req[c] && freq_ack[c]) |=> (!freq_req[c] && (fcode_ack[c] == $past(
         freq_code[c]
     ))))
     else $error("cluster %0d: acknowledge of %0d not taken", c, $sampled($past(freq_code[c])));
@@ -114,14 +131,14 @@ module lyr_dvfs_sva
     // Only a faulted channel's own transfer completes during the quiet period
     a_quiet_codes_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (quiet && !(freq_req[c] && clk_fault[c])) |=> $stable(
+      rst_n && (quiet && !(freq_req[c] && clk_fault[c])) |=> $stable(
         fcode_ack[c]
     ))
     else $error("cluster %0d: FCODE_ACK moved during the quiet period", c);
 
     a_init_keeps_faulted :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (init && clk_fault[c] && !freq_req[c]) |=> $stable(
+      rst_n && (init && clk_fault[c] && !freq_req[c]) |=> $stable(
         fcode_ack[c]
     ))
     else $error("cluster %0d: faulted cluster reset by the enable", c);
@@ -130,19 +147,20 @@ module lyr_dvfs_sva
     cover property (@(posedge clk) disable iff (!rst_n) quiet && freq_req[c] && freq_ack[c]);
 
     a_quiet_no_request :
-    assert property (@(posedge clk) disable iff (!rst_n) (quiet && !freq_req[c]) |=> !freq_req[c])
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && quiet && !freq_req[c] |=> !freq_req[c])
     else $error("cluster %0d: request issued during the quiet period", c);
 
     c_hop_request :
-    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         freq_req[c]
     ) && (req_eff[c] != freq_code[c]) && (freq_code[c] < fcode_ack[c]));
 
     c_clock_fault :
-    cover property (@(posedge clk) disable iff (!rst_n) $rose(clk_fault[c]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(clk_fault[c]));
 
     c_bridge :
-    cover property (@(posedge clk) disable iff (!rst_n) $rose(bridge_req[c]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(bridge_req[c]));
   end
 
   // --------------------------------------------------------------------------
@@ -162,7 +180,11 @@ module lyr_dvfs_sva
   logic   [         15:0]                  drain_q;
 
   always_ff @(posedge clk) begin
-    drain_q <= drain;
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -201,7 +223,8 @@ module lyr_dvfs_sva
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     a_cmd_one_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_valid[r] |=> !reg_cmd_valid[r])
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && reg_cmd_valid[r] |=> !reg_cmd_valid[r])
     else $error("rail %0d: reg_cmd_valid high for two cycles", r);
 
     a_one_code_in_flight :
@@ -221,11 +244,13 @@ module lyr_dvfs_sva
       );
 
     a_quiet_no_command :
-    assert property (@(posedge clk) disable iff (!rst_n) quiet |=> !reg_cmd_valid[r])
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && quiet |=> !reg_cmd_valid[r])
     else $error("rail %0d: command issued during the quiet period", r);
 
     c_retry :
-    cover property (@(posedge clk) disable iff (!rst_n) reg_cmd_valid[r] && $past(rail_busy[r]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && reg_cmd_valid[r] && $past(
+        rail_busy[r]
+    ));
   end
 
   // --------------------------------------------------------------------------
@@ -245,7 +270,9 @@ module lyr_dvfs_sva
   end
 
   a_running_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(running) |-> (&reached_history_q))
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
+      running
+  ) |-> (&reached_history_q))
   else $error("RUNNING set without %0d cycles at the safe point", SETTLE_CYCLES);
 
   // --------------------------------------------------------------------------
