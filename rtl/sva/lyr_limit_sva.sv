@@ -198,7 +198,7 @@ module lyr_limit_sva
   // Assertions
   // ==========================================================================
   a_pwr_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pwr_valid |=> !pwr_valid)
   else $error("pwr_valid high for more than one cycle");
 
   // A reset clears the values, and $past reaches back across a short one
@@ -223,6 +223,8 @@ module lyr_limit_sva
   // The floor can move at a commit, so the range is checked after updates
   a_ceiling_floor :
   assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
       en_ceiling
   ) && ceil_active) |-> (ceiling >= ceil_floor))
   else $error("ceiling %0d below CEIL_FLOOR %0d", ceiling, ceil_floor);
@@ -266,7 +268,9 @@ module lyr_limit_sva
   else $error("inactive ceiling reads %0d", ceiling);
 
   a_ceiling_falls_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) (ceiling < $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (ceiling < $past(
       ceiling
   )) |-> $past(
       any_hot
@@ -274,7 +278,11 @@ module lyr_limit_sva
   else $error("ceiling fell with no channel hot");
 
   a_disabled_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(!enable) |-> !ceil_active)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      !enable
+  ) |-> !ceil_active)
   else $error("ceiling active while disabled");
 
   a_disabled_lambda :
@@ -319,20 +327,29 @@ module lyr_limit_sva
 
   a_overshoot_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       !enable
   ) |-> ((overshoot == '0) && (iovershoot == '0)))
   else $error("overshoot kept while disabled");
 
   a_restart_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       commit
   ) |-> ((sample_count == '0) && restart))
   else $error("window interval not restarted by a commit");
 
   // An inactive ceiling starts below the highest held code
   a_start_from_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(ceil_active) |-> ((ceiling < $past(held_max)) || (ceiling == ceil_floor)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      ceil_active
+  ) |-> ((ceiling < $past(
+      held_max
+  )) || (ceiling == ceil_floor)))
   else $error("ceiling started at %0d, highest held code %0d", ceiling, $past(held_max));
 
   // λ never falls at a strobe whose asks exceed the headroom, unless the
