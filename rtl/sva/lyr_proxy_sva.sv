@@ -295,6 +295,22 @@ module lyr_proxy_sva
   localparam logic [7:0] ST_CLAMP = 8'd1;
   localparam logic [7:0] ST_WRITE = 8'd209;
 
+  // The attempt at the edge that releases reset is not disabled. Checks that
+  // look back need as many edges out of reset as they reach back, and checks
+  // that look ahead need rst_n in their first cycle, because a reset edge
+  // clears what they would see.
+  localparam int unsigned LOOK_BACK = 3;
+
+  logic [1:0] cycles_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_out <= '0;
+    end else if (cycles_out != 2'(LOOK_BACK)) begin
+      cycles_out <= cycles_out + 1'b1;
+    end
+  end
+
   a_one_product :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_sources))
   else $error("several products issued in one cycle: %b", issue_sources);
@@ -308,29 +324,30 @@ module lyr_proxy_sva
   else $error("rail estimate valid in round step %0d", step);
 
   a_rail_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rail_est_valid |=> !rail_est_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rail_est_valid |=> !rail_est_valid)
   else $error("rail_est_valid high for more than one cycle");
 
   a_last_cluster_before_rail :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cluster_valid[NUM_CLUSTERS-1] |-> ##2 rail_est_valid)
+    rst_n && cluster_valid[NUM_CLUSTERS-1] |-> ##2 rail_est_valid)
   else $error("rail estimate not two cycles after the last cluster estimate");
 
   a_round_starts :
-  assert property (@(posedge clk) disable iff (!rst_n) (us_tick && (step == '0)) |=> (step == 8'd1))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && us_tick && (step == '0) |=> (step == 8'd1))
   else $error("tick with no round running started no round");
 
   // Bounds are checked after the clamp only, because a commit at a skipped
   // tick moves them in mid-round
   a_scale_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (($past(step) == ST_CLAMP) && $stable(scale_min) && $stable(scale_max) &&
-     (scale_min <= scale_max))
+    ((cycles_out != '0) && ($past(step) == ST_CLAMP) && $stable(scale_min) &&
+     $stable(scale_max) && (scale_min <= scale_max))
     |-> ((scale >= scale_min) && (scale <= scale_max)))
   else $error("scale 0x%04h outside [0x%04h, 0x%04h]", scale, scale_min, scale_max);
 
   a_bound_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (cycles_out != '0) && $past(
       en_flags
   ) && $stable(
       scale_min
@@ -340,9 +357,8 @@ module lyr_proxy_sva
   else $error("bound flags %b%b disagree with scale 0x%04h", at_max, at_min, scale);
 
   a_frozen_while_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) ((step == ST_WRITE) && stale) |=> $stable(
-      scale
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && (step == ST_WRITE) && stale |=> $stable(scale))
   else $error("scale stepped in a stale round");
 
   a_scale_on_write :
@@ -361,16 +377,19 @@ module lyr_proxy_sva
   localparam logic [7:0] ST_LAST = 8'd209;
 
   a_est_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) est_valid |=> !est_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && est_valid |=> !est_valid)
   else $error("est_valid high for more than one cycle");
 
   a_est_after_round :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((step == ST_LAST) && est_pending) |-> ##163 est_valid)
+    rst_n && (step == ST_LAST) && est_pending |-> ##163 est_valid)
   else $error("rail estimates not answered 163 cycles after the round's last step");
 
   a_est_answers_request :
-  assert property (@(posedge clk) disable iff (!rst_n) est_valid |-> $past(est_running, 3))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cycles_out == 2'(LOOK_BACK)) && est_valid |-> $past(
+      est_running, LOOK_BACK
+  ))
   else $error("est_valid with no estimate passes");
 
   a_est_no_round_step :
@@ -378,16 +397,16 @@ module lyr_proxy_sva
   else $error("estimate pass reached round step %0d", step);
 
   a_est_request_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> est_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && est_req |=> est_pending)
   else $error("rail estimate request not pending");
 
   a_overrun_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) (overrun != '0) && (overrun_count != '1)
-                   |=> (overrun_count > $past(overrun_count)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && (overrun != '0) && (overrun_count != '1) |=> (overrun_count > $past(overrun_count)))
   else $error("overrun not counted");
 
   a_overrun_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) (overrun != '0) |=> irq)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (overrun != '0) |=> irq)
   else $error("overrun raised no interrupt");
 
   // --------------------------------------------------------------------------
@@ -406,10 +425,10 @@ module lyr_proxy_sva
   cover property (@(posedge clk) disable iff (!rst_n) (step == ST_WRITE) && stale);
 
   c_scale_at_min :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(at_min));
+  cover property (@(posedge clk) disable iff (!rst_n) (cycles_out != '0) && $rose(at_min));
 
   c_scale_at_max :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(at_max));
+  cover property (@(posedge clk) disable iff (!rst_n) (cycles_out != '0) && $rose(at_max));
 
   c_est_request_while_running :
   cover property (@(posedge clk) disable iff (!rst_n) est_req && est_running);
