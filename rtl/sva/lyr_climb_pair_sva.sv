@@ -73,11 +73,13 @@ module lyr_climb_pair_sva
   // Checked in the cycle after the pair start, when the base codes show the
   // new bases and the limits still hold the values of the computation.
   a_pair_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_started |=> (entry == pair_entry))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && pair_started |=> (entry == pair_entry))
   else $error("pair entry %0d, expected %0d", entry, pair_entry);
 
   a_pair_in_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_started |=> (codes_inside == '1))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && pair_started |=> (codes_inside == '1))
   else
     $error(
         "pair codes outside entry %0d (%0d to %0d), clusters %b",

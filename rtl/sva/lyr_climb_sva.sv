@@ -227,6 +227,19 @@ module lyr_climb_sva
   assign en_codes   = top_en[9];
   assign en_lfsr    = top_en[8];
 
+  // The attempt at the edge that releases reset is not disabled. Checks that
+  // look back need past_valid, and checks that look ahead need rst_n in their
+  // first cycle, because a reset edge clears what they would see.
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   // Idle: the datapath holds its enables low
   a_idle_enables_low :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,7 +260,7 @@ module lyr_climb_sva
   else $error("idle request does not follow the grant");
 
   a_schedule_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) last |=> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && last |=> !busy)
   else $error("pair-end computation still busy after its last cycle");
 
   // Epochs shorter than the computation are outside the operating range
@@ -273,7 +286,8 @@ module lyr_climb_sva
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
 
   a_estimate_request_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) est_req |=> (!est_req && (est_wait || !busy)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && est_req |=> (!est_req && (est_wait || !busy)))
   else $error("estimate request not a single pulse followed by the wait");
 
   a_estimate_request_in_schedule :
@@ -300,7 +314,7 @@ module lyr_climb_sva
     else $error("cluster %0d up code %0d below down code %0d", c, code_up[c], code_down[c]);
 
     a_codes_in_limits :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         pair_open
     ) |-> ((code_down[c] >= f_lo) && (code_up[c] <= max_fcode(
         f_hi[c], f_lo
@@ -316,7 +330,7 @@ module lyr_climb_sva
       );
 
     a_plus_request :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         pair_open
     ) |-> (request[c] == (sign[c] ? code_up[c] : code_down[c])))
     else $error("cluster %0d + epoch request does not follow its sign", c);
@@ -330,7 +344,7 @@ module lyr_climb_sva
     else $error("cluster %0d direction code 10", c);
 
     a_base_in_limits :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
         pair_open
     ) |-> ((base[c] >= f_lo) && (base[c] <= max_fcode(
         f_hi[c], f_lo
@@ -339,13 +353,13 @@ module lyr_climb_sva
   end : g_cluster
 
   a_discard_irq_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) irq |=> ((discards == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && irq |=> ((discards == $past(
       discards
   ) + 16'd1) || (discards == 16'hFFFF)))
   else $error("PAIR_DISCARD interrupt without a count");
 
   a_discards_at_pair_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (discards != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && (discards != $past(
       discards
   )) |-> $past(
       last
@@ -353,11 +367,15 @@ module lyr_climb_sva
   else $error("PAIR_DISCARD counted outside a pair end");
 
   a_pairs_at_pair_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (pairs != $past(pairs)) |-> $past(last))
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && (pairs != $past(
+      pairs
+  )) |-> $past(
+      last
+  ))
   else $error("CLIMB_PAIRS counted outside a pair end");
 
   a_event_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |=> !ev_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_valid |=> !ev_valid)
   else $error("climber event valid for two cycles");
 
   a_event_code :
@@ -370,7 +388,7 @@ module lyr_climb_sva
   // Coverage
   // --------------------------------------------------------------------------
   c_start :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(run_q));
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(run_q));
 
   c_stop_in_schedule :
   cover property (@(posedge clk) disable iff (!rst_n) busy && !run_now);
