@@ -79,7 +79,7 @@ module lyr_log_sva
   else $error("log answers with no request");
 
   a_ready_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) ready |=> !ready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ready |=> !ready)
   else $error("log ready held for more than one cycle");
 
   a_err_with_ready :

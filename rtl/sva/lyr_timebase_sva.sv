@@ -36,7 +36,9 @@ module lyr_timebase_sva
   // Observed period and epoch length
   // --------------------------------------------------------------------------
   // A window that saw a configuration change is not checked, because the new
-  // value applies from whichever count is running when it arrives.
+  // value applies from whichever count is running when it arrives. The
+  // references are taken again in the first cycle out of reset, because the
+  // value sampled at the reset edge is the one the reset clears.
   int unsigned               cycles_seen;
   int unsigned               us_seen;
   logic        [  CPU_W-1:0] cycles_ref;
@@ -56,6 +58,10 @@ module lyr_timebase_sva
       cycles_seen  <= 1;
       cycles_ref   <= cycles_per_us_cfg;
       cycles_dirty <= 1'b0;
+    end else if (!started) begin
+      cycles_seen  <= cycles_seen + 1;
+      cycles_ref   <= cycles_per_us_cfg;
+      cycles_dirty <= 1'b0;
     end else begin
       cycles_seen  <= cycles_seen + 1;
       cycles_dirty <= cycles_dirty || (cycles_per_us_cfg != cycles_ref);
@@ -69,6 +75,9 @@ module lyr_timebase_sva
       epoch_dirty <= 1'b0;
     end else if (epoch_tick) begin
       us_seen     <= 0;
+      epoch_ref   <= epoch_len_us_cfg;
+      epoch_dirty <= 1'b0;
+    end else if (!started) begin
       epoch_ref   <= epoch_len_us_cfg;
       epoch_dirty <= 1'b0;
     end else begin
