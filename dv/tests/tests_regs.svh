@@ -1182,7 +1182,8 @@ task automatic random_traffic();
   end
 endtask
 
-task automatic test_reset_mid_traffic();
+// A reset length of 0 draws two to six cycles for every trial
+task automatic test_reset_mid_traffic(input int unsigned reset_cycles = 0);
   logic [31:0] data;
   bit          slverr;
   int          hold;
@@ -1201,7 +1202,7 @@ task automatic test_reset_mid_traffic();
     // Reset with the interrupted transfer or a forced access phase on the
     // bus. The bus goes idle in the last reset cycle, as it would from a
     // master leaving reset.
-    hold     = $urandom_range(6, 2);
+    hold     = (reset_cycles == 0) ? $urandom_range(6, 2) : reset_cycles;
     apb_busy = 1'b1;
     rst_n <= 1'b0;
     if (trial % 3 == 2) begin
@@ -1234,6 +1235,99 @@ task automatic test_reset_mid_traffic();
     wait_until_cycle(2 * DEFAULT_CYCLES_PER_US + 2);
     check_all_registers();
   end
+endtask
+
+// ----------------------------------------------------------------------------
+// Short resets with every unit busy
+// ----------------------------------------------------------------------------
+localparam int unsigned BUSY_WAIT_US  = 2000;
+localparam int unsigned BUSY_SKIP_MAX = 60;
+
+// Log window, proxy round, sequencer transition, climber pair and droop, from
+// the most significant bit down
+function automatic logic [4:0] units_busy();
+  return {
+    u_dut.u_log.u_residency.window_q,
+    u_dut.u_proxy.u_round.step_q != '0,
+    (u_dut.dvfs_bus.clk_busy != '0) || (u_dut.dvfs_bus.rail_busy != '0),
+    u_dut.climb_bus.pair_active,
+    u_dut.droop_bus.droop_active != '0
+  };
+endfunction
+
+// After the register traffic trials, the climber runs pairs under the plant,
+// a held margin code keeps one cluster in droop, and the reset comes in a
+// cycle where the climber is in a pair, the sequencer in a transition, the
+// proxy in a round and the log in its update window. The first transfer
+// after reset has its setup phase in the first cycle out of reset.
+task automatic test_reset_mid_traffic_cycles(input int unsigned reset_cycles);
+  logic [31:0] data;
+  bit          slverr;
+  int          cluster;
+  int          skip;
+  longint      start;
+
+  test_reset_mid_traffic(reset_cycles);
+  reset_dut(RESET_CYCLES);
+  rail_valid_block = '0;
+  quiet_valid      = 1'b0;
+
+  clb_setup("dv/tests/cases/climb_mixed_lo.scn", MODE_CLIMB, PWR_SAFE_FCODE + 40);
+  clb_run_pairs(2 + $urandom_range(2));
+  wait_cycles($urandom_range(CLB_EPOCH_US * CYCLES_PER_US));
+
+  // Droop held on one cluster
+  clb_check_on   = 1'b0;
+  pwr_monitor_on = 1'b0;
+  cluster        = $urandom_range(NUM_CLUSTERS - 1);
+  @(negedge clk);
+  drp_code[cluster]  = 2;
+  drp_force[cluster] = 1'b1;
+
+  // Reset point, a random number of busy cycles into the busy stretches
+  start = cycle_count;
+  skip  = $urandom_range(BUSY_SKIP_MAX);
+  for (int n = 0; n <= skip; n++) begin
+    do @(posedge clk);
+    while ((units_busy() != '1) && (cycle_count - start < BUSY_WAIT_US * CYCLES_PER_US));
+  end
+  if (units_busy() != '1) begin
+    error($sformatf("no cycle with every unit busy in %0d us: busy %b", BUSY_WAIT_US,
+                    units_busy()));
+  end
+  note($sformatf("%0d-cycle reset at cycle %0d, proxy step %0d, log pair %0d", reset_cycles,
+                 cycle_count, u_dut.u_proxy.u_round.step_q, u_dut.u_log.u_residency.pair_q));
+
+  u_plant.u_invariants.disarm();
+  rst_n <= 1'b0;
+  apb_busy = 1'b0;
+  repeat (reset_cycles) @(posedge clk);
+  drp_force[cluster] = 1'b0;
+  rst_n <= 1'b1;
+
+  // Reset values, the first read in the first cycle out of reset
+  apb_read(ADDR_ID, data, slverr);
+  if (slverr || data !== ID_VALUE) begin
+    error($sformatf("%0d-cycle reset: ID 0x%08h, pslverr %0d in the first cycle", reset_cycles,
+                    data, slverr));
+  end
+  apb_read_ok(ADDR_STATUS, data);
+  if (data[STATUS_ENABLED]) error($sformatf("%0d-cycle reset: STATUS 0x%08h", reset_cycles, data));
+  apb_read_ok(ADDR_CLIMB_STATUS, data);
+  clb_compare("CLIMB_STATUS after reset", data, 0);
+  apb_read_ok(ADDR_CLIMB_PAIRS, data);
+  clb_compare("CLIMB_PAIRS after reset", data, 0);
+  apb_read_ok(ADDR_CLIMB_BASE0, data);
+  clb_compare("CLIMB_BASE0 after reset", data, 0);
+  u_plant.u_invariants.forget_outstanding();
+
+  // Climbing again from the reset state
+  clb_pairs_seen = 0;
+  clb_irq_seen   = 0;
+  pwr_running    = 1'b0;
+  clb_setup("dv/tests/cases/climb_mixed_lo.scn", MODE_CLIMB, PWR_SAFE_FCODE + 40);
+  clb_run_pairs(4);
+  clb_finish_checks(4);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1332,6 +1426,9 @@ task automatic run_regs_test(input string name, output bit found);
     "regmap_header":      test_regmap_header();
     "reset_mid_traffic":  test_reset_mid_traffic();
     "epoch_length_clamp": test_epoch_length_clamp();
+    "reset_mid_traffic_1cyc": test_reset_mid_traffic_cycles(1);
+    "reset_mid_traffic_2cyc": test_reset_mid_traffic_cycles(2);
+    "reset_mid_traffic_3cyc": test_reset_mid_traffic_cycles(3);
     default: begin
       if (name.len() > 11 && name.substr(0, 10) == "reg_random_") begin
         if (!$value$plusargs("TRANSFERS=%d", transfers)) begin
