@@ -109,7 +109,8 @@ elab-run:
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing: gatesyn
 # ----------------------------------------------------------------------------
-SYNTH_DIR = $(BUILD)/synth
+SYNTH_DIR   = $(BUILD)/synth
+SYNTH_SEED ?= 0
 
 # Enable checkers whose flop totals must match the synthesized units
 CENSUS_TOP   ?= lyr_census_top
@@ -124,7 +125,7 @@ synth-run:
 	$(call REQUIRE_TOOL,$(POPPY))
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	$(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SDC) $(SYNTH_DIR) $(JOBS) \
+	SYNTH_SEED=$(SYNTH_SEED) $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) $(SDC) $(SYNTH_DIR) $(JOBS) \
 	  $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py --log $(SYNTH_DIR)/synth.log \

@@ -2,9 +2,14 @@
 # synth.tcl : gatesyn synthesis and slow-corner timing report
 # ============================================================================
 # Called as: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS LIB..
+# SYNTH_SEED in the environment draws another gate order (0 if unset).
 
 lassign $argv top filelist sdc outdir threads
 set libs [lrange $argv 5 end]
+set seed 0
+if {[info exists ::env(SYNTH_SEED)] && $::env(SYNTH_SEED) ne ""} {
+  set seed $::env(SYNTH_SEED)
+}
 
 # ----------------------------------------------------------------------------
 # Sources from the file list
@@ -39,7 +44,7 @@ read_sdc $sdc
 # The removed-bit list lets the flop census name each register that synthesis
 # drops. The stages guide eqcheck through the routed netlist.
 file mkdir $outdir
-synthesize -effort 2 -removed $outdir/removed.rpt -stages $outdir/stages
+synthesize -effort 2 -seed $seed -removed $outdir/removed.rpt -stages $outdir/stages
 
 write_verilog $outdir/$top.v
 
