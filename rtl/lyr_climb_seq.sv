@@ -422,16 +422,45 @@ module lyr_climb_seq
   // ==========================================================================
   // Multiplier
   // ==========================================================================
-  // Operands are registered, so a product is seen two slots after the slot
-  // that selects its operands.
-  logic [MUL_W-1:0] mul_x;
-  logic [MUL_W-1:0] mul_y;
-  logic             phase_mul;
-  logic [      8:0] band_low;
-  logic [      8:0] band_high;
-  logic [MUL_W-1:0] operand_x_q;
-  logic [MUL_W-1:0] operand_y_q;
-  logic             operand_valid_q;
+  // The operand selects of the budget and gradient units take most of the
+  // slot, so operand y is split into 4-bit digits and the select slot only
+  // reduces the four rows of each digit to a sum and a carry word. The next
+  // slot compresses the digits and adds. A product is still seen two slots
+  // after the slot that selects its operands.
+  //
+  // The rows of a digit reach bit 18, and so do both of its words, although
+  // their sum can reach bit 19.
+  // verilog_format: off
+  localparam int unsigned DIGIT_W    = 4;
+  localparam int unsigned NUM_DIGITS = MUL_W / DIGIT_W;
+  localparam int unsigned PART_W     = MUL_W + DIGIT_W - 1;
+  localparam int unsigned NUM_WORDS  = 2 * NUM_DIGITS;
+  localparam int unsigned NUM_LEVELS = $clog2(NUM_WORDS) - 1;
+  // verilog_format: on
+
+  typedef logic [PROD_W-1:0] word_t;
+  typedef logic [PART_W-1:0] part_t;
+
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } pair_t;
+
+  typedef struct packed {
+    part_t sum;
+    part_t carry;
+  } digit_t;
+
+  logic   [     MUL_W-1:0] mul_x;
+  logic   [     MUL_W-1:0] mul_y;
+  logic                    phase_mul;
+  logic   [           8:0] band_low;
+  logic   [           8:0] band_high;
+  digit_t [NUM_DIGITS-1:0] digit;
+  digit_t [NUM_DIGITS-1:0] digit_q;
+  word_t  [ NUM_WORDS-1:0] words;
+  word_t                   product_sum;
+  logic                    operand_valid_q;
 
   assign band_low  = 9'd256 - 9'(phase_thr);
   assign band_high = 9'd256 + 9'(phase_thr);
@@ -486,13 +515,38 @@ module lyr_climb_seq
   assign en_operand_flag = en_operand || operand_valid_q;
   assign en_mul          = operand_valid_q;
 
+  // Four words to two, as two carry-save adders in a row
+  function automatic pair_t compress(input word_t a, input word_t b, input word_t c,
+                                     input word_t d);
+    word_t sum;
+    word_t carry;
+    pair_t result;
+    sum          = a ^ b ^ c;
+    carry        = ((a & b) | (a & c) | (b & c)) << 1;
+    result.sum   = sum ^ carry ^ d;
+    result.carry = ((sum & carry) | (sum & d) | (carry & d)) << 1;
+    return result;
+  endfunction
+
+  // Digit rows to a sum and a carry word
+  always_comb begin
+    for (int n = 0; n < NUM_DIGITS; n++) begin
+      pair_t pair;
+      word_t [DIGIT_W-1:0] row;
+      for (int j = 0; j < DIGIT_W; j++) begin
+        row[j] = mul_y[n*DIGIT_W+j] ? (word_t'(mul_x) << j) : '0;
+      end
+      pair           = compress(row[0], row[1], row[2], row[3]);
+      digit[n].sum   = PART_W'(pair.sum);
+      digit[n].carry = PART_W'(pair.carry);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      operand_x_q <= '0;
-      operand_y_q <= '0;
+      digit_q <= '0;
     end else if (en_operand) begin
-      operand_x_q <= mul_x;
-      operand_y_q <= mul_y;
+      digit_q <= digit;
     end
   end
 
@@ -504,11 +558,28 @@ module lyr_climb_seq
     end
   end
 
+  // Digit words halved at each level, then the final add
+  always_comb begin
+    for (int n = 0; n < NUM_DIGITS; n++) begin
+      words[2*n]   = word_t'(digit_q[n].sum) << (n * DIGIT_W);
+      words[2*n+1] = word_t'(digit_q[n].carry) << (n * DIGIT_W);
+    end
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int r = 0; r < (NUM_WORDS >> (level + 2)); r++) begin
+        pair_t pair;
+        pair         = compress(words[4*r], words[4*r+1], words[4*r+2], words[4*r+3]);
+        words[2*r]   = pair.sum;
+        words[2*r+1] = pair.carry;
+      end
+    end
+    product_sum = words[0] + words[1];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mul_q <= '0;
     end else if (en_mul) begin
-      mul_q <= operand_x_q * operand_y_q;
+      mul_q <= product_sum;
     end
   end
 

@@ -85,8 +85,9 @@ module lyr_climb_sva
       NUM_CLUSTERS * 32 + 32 + COUNT_W + SAMPLE_W + COUNT_W
   };
 
-  // busy, count and pass decode, pair flags, operands, operand flag, product
-  localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 32, 1, 32};
+  // busy, count and pass decode, pair flags, multiplier digit words (four
+  // digits, a 19-bit sum and carry each), their flag, product
+  localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 4 * 2 * 19, 1, 32};
 
   // limits, λ, cluster state with the knee floors, their throughputs and
   // valid bits
