@@ -2735,6 +2735,10 @@ request (section 13.7), *W* is *E* + 772 at 400 cycles per µs and the
 computation ends in *E* + 932. A pair tick that meets a computation still in
 progress starts no new one.
 
+The multiplier has two stages. The partial products of the operands selected
+in cycle *t* are reduced to carry-save words at *t*, and their sum is written
+as the product at *t* + 1.
+
 14.9 Registers
 --------------
 
