@@ -504,10 +504,13 @@ module lyr_climb_seq
       end
       default: phase_mul = 1'b0;
     endcase
+    // The budget unit drives zero operands outside its own slots, which never
+    // meet the gradient pass. Its operands are therefore ORed in, so that its
+    // late enable stays out of the select path.
     if (!phase_on) begin
       phase_mul = 1'b0;
-      mul_x     = budget_mul_en ? budget_mul_x : grad_mul_x;
-      mul_y     = budget_mul_en ? budget_mul_y : grad_mul_y;
+      mul_x     = budget_mul_x | (grad_mul_en ? grad_mul_x : '0);
+      mul_y     = budget_mul_y | (grad_mul_en ? grad_mul_y : '0);
     end
   end
 
