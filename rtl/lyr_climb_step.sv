@@ -79,6 +79,9 @@ module lyr_climb_step
   localparam int unsigned DIFF_W     = PART_W + 1;
   localparam int unsigned TOP_DIFF_W = TOP_PART_W + 1;
   localparam int unsigned CARRY_W    = DIFF_W + 1 - CHUNK_W;
+  localparam int unsigned HALF_W     = FCODE_W / 2;
+  localparam int unsigned LOW_W      = HALF_W + CHUNK_W;
+  localparam int unsigned TOP_LOW_W  = HALF_W + TOP_W;
   localparam logic [4:0]  SLOT_WRITE = 5'd31;
   // verilog_format: on
 
@@ -207,11 +210,14 @@ module lyr_climb_step
   // ==========================================================================
   // The floor is lowered when (floor - delta) * T_set >= floor * T_now. Each
   // product is formed in four chunks of the throughput, and only the sign of
-  // the difference is kept, so that no stage has more than one 8 by 13 bit
-  // multiply or one add of under 32 bits. The eight small multipliers belong
-  // to this unit, so that the shared multiplier's schedule, which is set in
-  // the gradient unit, is left as it is.
-  typedef logic [PART_W-1:0] part_t;
+  // the difference is kept. Slot 19 multiplies each chunk by the two halves of
+  // the floor code, and slot 20 sums the four half products of a chunk
+  // difference. Whole 8 by 13 bit products in slot 19 left too little margin,
+  // because the floor code fans out to all of them. The small multipliers
+  // belong to this unit, so that the shared multiplier's schedule, which is
+  // set in the gradient unit, is left as it is.
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [TOP_LOW_W-1:0] top_low_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [CARRY_W-1:0] carry_t;
 
@@ -222,10 +228,14 @@ module lyr_climb_step
   logic                                      floor_above_q;
   fcode_t                                    floor_code_q;
   logic        [       REF_W-1:0]            knee_t_now_q;
-  part_t       [             2:0]            left_part_q;
-  part_t       [             2:0]            right_part_q;
-  logic        [  TOP_PART_W-1:0]            left_top_q;
-  logic        [  TOP_PART_W-1:0]            right_top_q;
+  low_t        [             2:0]            left_low_q;
+  low_t        [             2:0]            left_high_q;
+  low_t        [             2:0]            right_low_q;
+  low_t        [             2:0]            right_high_q;
+  top_low_t                                  left_top_low_q;
+  top_low_t                                  left_top_high_q;
+  top_low_t                                  right_top_low_q;
+  top_low_t                                  right_top_high_q;
   carry_t                                    carry_q;
   diff_t       [             2:1]            diff_q;
   logic signed [  TOP_DIFF_W-1:0]            diff_top_q;
@@ -238,6 +248,13 @@ module lyr_climb_step
     logic signed [DIFF_W:0] sum;
     sum = (DIFF_W + 1)'(value) + (DIFF_W + 1)'(carry);
     return carry_t'(sum >>> CHUNK_W);
+  endfunction
+
+  // Difference of two chunk products from their half products
+  function automatic diff_t chunk_diff(input low_t left_low, input low_t left_high,
+                                       input low_t right_low, input low_t right_high);
+    return DIFF_W'(left_low) + DIFF_W'({left_high, HALF_W'(0)}) - DIFF_W'(right_low) -
+        DIFF_W'({right_high, HALF_W'(0)});
   endfunction
 
   // Slot 18: operands
@@ -255,20 +272,49 @@ module lyr_climb_step
     end
   end
 
-  // Slot 19: partial products
+  // Slot 19: half products
+  logic [HALF_W-1:0]              less_low;
+  logic [HALF_W-1:0]              less_high;
+  logic [HALF_W-1:0]              code_low;
+  logic [HALF_W-1:0]              code_high;
+  logic [       2:0][CHUNK_W-1:0] knee_chunk;
+  logic [       2:0][CHUNK_W-1:0] sum_chunk;
+  logic [ TOP_W-1:0]              knee_top;
+  logic [ TOP_W-1:0]              sum_top;
+
+  assign {less_high, less_low} = floor_less_q;
+  assign {code_high, code_low} = floor_code_q;
+  assign knee_top              = knee_t_now_q[REF_W-1-:TOP_W];
+  assign sum_top               = pair_sum[REF_W-1-:TOP_W];
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      knee_chunk[i] = knee_t_now_q[i*CHUNK_W+:CHUNK_W];
+      sum_chunk[i]  = pair_sum[i*CHUNK_W+:CHUNK_W];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      left_part_q  <= '0;
-      right_part_q <= '0;
-      left_top_q   <= '0;
-      right_top_q  <= '0;
+      left_low_q       <= '0;
+      left_high_q      <= '0;
+      right_low_q      <= '0;
+      right_high_q     <= '0;
+      left_top_low_q   <= '0;
+      left_top_high_q  <= '0;
+      right_top_low_q  <= '0;
+      right_top_high_q <= '0;
     end else if (at(grad_state, 19)) begin
       for (int i = 0; i < 3; i++) begin
-        left_part_q[i]  <= PART_W'(floor_less_q) * PART_W'(knee_t_now_q[i*CHUNK_W+:CHUNK_W]);
-        right_part_q[i] <= PART_W'(floor_code_q) * PART_W'(pair_sum[i*CHUNK_W+:CHUNK_W]);
+        left_low_q[i]   <= LOW_W'(less_low) * LOW_W'(knee_chunk[i]);
+        left_high_q[i]  <= LOW_W'(less_high) * LOW_W'(knee_chunk[i]);
+        right_low_q[i]  <= LOW_W'(code_low) * LOW_W'(sum_chunk[i]);
+        right_high_q[i] <= LOW_W'(code_high) * LOW_W'(sum_chunk[i]);
       end
-      left_top_q  <= TOP_PART_W'(floor_less_q) * TOP_PART_W'(knee_t_now_q[REF_W-1-:TOP_W]);
-      right_top_q <= TOP_PART_W'(floor_code_q) * TOP_PART_W'(pair_sum[REF_W-1-:TOP_W]);
+      left_top_low_q   <= TOP_LOW_W'(less_low) * TOP_LOW_W'(knee_top);
+      left_top_high_q  <= TOP_LOW_W'(less_high) * TOP_LOW_W'(knee_top);
+      right_top_low_q  <= TOP_LOW_W'(code_low) * TOP_LOW_W'(sum_top);
+      right_top_high_q <= TOP_LOW_W'(code_high) * TOP_LOW_W'(sum_top);
     end
   end
 
@@ -278,9 +324,10 @@ module lyr_climb_step
       diff_q     <= '0;
       diff_top_q <= '0;
     end else if (at(grad_state, 20)) begin
-      diff_q[1]  <= $signed({1'b0, left_part_q[1]}) - $signed({1'b0, right_part_q[1]});
-      diff_q[2]  <= $signed({1'b0, left_part_q[2]}) - $signed({1'b0, right_part_q[2]});
-      diff_top_q <= $signed({1'b0, left_top_q}) - $signed({1'b0, right_top_q});
+      diff_q[1] <= chunk_diff(left_low_q[1], left_high_q[1], right_low_q[1], right_high_q[1]);
+      diff_q[2] <= chunk_diff(left_low_q[2], left_high_q[2], right_low_q[2], right_high_q[2]);
+      diff_top_q <= TOP_DIFF_W'(left_top_low_q) + TOP_DIFF_W'({left_top_high_q, HALF_W'(0)}) -
+          TOP_DIFF_W'(right_top_low_q) - TOP_DIFF_W'({right_top_high_q, HALF_W'(0)});
     end
   end
 
@@ -291,7 +338,8 @@ module lyr_climb_step
     if (!rst_n) begin
       carry_q <= '0;
     end else if (at(grad_state, 20)) begin
-      carry_q <= fold($signed({1'b0, left_part_q[0]}) - $signed({1'b0, right_part_q[0]}), '0);
+      carry_q <=
+          fold(chunk_diff(left_low_q[0], left_high_q[0], right_low_q[0], right_high_q[0]), '0);
     end else if (at(grad_state, 21)) begin
       carry_q <= fold(diff_q[1], carry_q);
     end else if (at(grad_state, 22)) begin
@@ -307,10 +355,29 @@ module lyr_climb_step
     end
   end
 
+  // Slot 26: floor terms of the step-down clamp. The mode is applied only in
+  // slot 27, because it can change while the pass runs.
+  logic   lower_ready_q;
+  fcode_t room_full_q;
+  fcode_t room_less_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lower_ready_q <= 1'b0;
+      room_full_q   <= '0;
+      room_less_q   <= '0;
+    end else if (at(grad_state, 26)) begin
+      lower_ready_q <= (floor_q[cl] != '0) && (base_now == floor_q[cl]) && knee_t_valid_q[cl] &&
+          floor_above_q && knee_fell_q;
+      room_full_q <= (base_now > floor_q[cl]) ? base_now - floor_q[cl] : '0;
+      room_less_q <= (base_now > floor_less_q) ? base_now - floor_less_q : '0;
+    end
+  end
+
   // Slots 27 to 31: decision
   assign at_floor   = effic && kept && (floor_q[cl] != '0) && (base_now == floor_q[cl]);
   assign knee_seed  = at_floor && !knee_t_valid_q[cl];
-  assign knee_lower = at_floor && knee_t_valid_q[cl] && floor_above_q && knee_fell_q;
+  assign knee_lower = effic && kept && lower_ready_q;
 
   // ==========================================================================
   // Slots 26 and 27: move in codes
@@ -318,12 +385,10 @@ module lyr_climb_step
   // In energy-efficiency mode a step down stops at the knee floor, the base
   // that the last forced step up reached, so that the cluster parks above its
   // knee instead of cycling. A floor lowered by this pair applies at once.
-  fcode_t floor_now;
   fcode_t floor_room;
   logic   en_move;
 
-  assign floor_now  = knee_lower ? floor_less_q : floor_q[cl];
-  assign floor_room = (base_now > floor_now) ? base_now - floor_now : '0;
+  assign floor_room = knee_lower ? room_less_q : room_full_q;
   assign en_move    = at(grad_state, 26) || at(grad_state, 27);
 
   always_ff @(posedge clk) begin

@@ -120,7 +120,7 @@ module lyr_climb_sva
   };
 
   localparam int unsigned PHASE_GROUPS = 11;
-  localparam int unsigned SLOT_GROUPS  = 26;
+  localparam int unsigned SLOT_GROUPS  = 27;
 
   // Phase pass: staged sums (0), 1, 2, 3, 4, 7, 8, 11, 12, the test bits and
   // the flags (15)
@@ -131,16 +131,17 @@ module lyr_climb_sva
   };
 
   // Gradient pass, one group per slot that writes. Slots 18, 19, 20 and 23
-  // also hold the knee floor operands, partial products, chunk differences
-  // and verdict, and the last group is the knee carry.
+  // also hold the knee floor operands, half products, chunk differences
+  // and verdict. The group after them is the knee carry, and the last one
+  // the floor terms of slot 26.
   localparam int GRAD_SLOT[SLOT_GROUPS] = '{
       0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27, 19, 20,
-      -1
+      -1, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
       160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
       13 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, 1, 18, 24 + 1, FCODE_W, 1,
-      2 * (FCODE_W + 13) * 3 + 2 * (FCODE_W + 10), 2 * 22 + 19, 10
+      4 * (FCODE_W / 2 + 13) * 3 + 4 * (FCODE_W / 2 + 10), 2 * 22 + 19, 10, 1 + 2 * FCODE_W
   };
   // verilog_format: on
 
