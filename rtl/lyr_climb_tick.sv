@@ -58,7 +58,10 @@ module lyr_climb_tick
   logic                               en_room;
   fcode_t                             held_now;
   logic   [       FCODE_W:0]          low_room;
+  fcode_t                             low_code;
+  fcode_t                             low_code_q;
   fcode_t [NUM_CLUSTERS-1:0]          faulted_held;
+  fcode_t [NUM_CLUSTERS-1:0]          faulted_held_q;
   fcode_t                             held_max;
   logic   [  VF_ENTRIES-1:0]          usable_now;
   logic   [    VF_IDX_W-1:0]          top_entry_now;
@@ -86,14 +89,15 @@ module lyr_climb_tick
     // The pair's floor leaves room for the perturbation above F_LO, so that a
     // one-code entry 0 cannot hold every cluster without a gap
     low_room = {1'b0, (vf[0].fcode == '0) ? FCODE_W'(1) : vf[0].fcode} + (FCODE_W + 1)'(delta_code);
+    low_code = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       faulted_held[c] = clk_fault[c] ? fcode_held[c] : '0;
     end
-    held_max = max_of_eight(faulted_held);
-    held_now = low_room[FCODE_W] ? FCODE_MAX : low_room[FCODE_W-1:0];
-    if (held_max > held_now) begin
-      held_now = held_max;
-    end
+
+    // The held codes are sampled at the pair tick and their maximum is formed
+    // one cycle later, because they arrive late from the DVFS unit
+    held_max = max_of_eight(faulted_held_q);
+    held_now = (held_max > low_code_q) ? held_max : low_code_q;
 
     top_entry_now = '0;
     for (int i = 0; i < VF_ENTRIES; i++) begin
@@ -119,26 +123,30 @@ module lyr_climb_tick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_guard_q <= '0;
+      held_top_q    <= '0;
     end else if (en_room) begin
       limit_guard_q <= limit_guard;
+      held_top_q    <= held_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      room_q      <= '0;
-      power_now_q <= '0;
-      held_top_q  <= '0;
-      usable_q    <= '0;
-      top_entry_q <= '0;
-      guard_q     <= '0;
+      room_q         <= '0;
+      power_now_q    <= '0;
+      low_code_q     <= '0;
+      faulted_held_q <= '0;
+      usable_q       <= '0;
+      top_entry_q    <= '0;
+      guard_q        <= '0;
     end else if (en_limits) begin
-      room_q      <= room_now;
-      power_now_q <= (total_pwr > PWR_W'(SAT16)) ? SAT16 : total_pwr[15:0];
-      held_top_q  <= held_now;
-      usable_q    <= usable_now;
-      top_entry_q <= top_entry_now;
-      guard_q     <= ll_guard;
+      room_q         <= room_now;
+      power_now_q    <= (total_pwr > PWR_W'(SAT16)) ? SAT16 : total_pwr[15:0];
+      low_code_q     <= low_code;
+      faulted_held_q <= faulted_held;
+      usable_q       <= usable_now;
+      top_entry_q    <= top_entry_now;
+      guard_q        <= ll_guard;
     end
   end
 

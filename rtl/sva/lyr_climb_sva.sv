@@ -96,8 +96,9 @@ module lyr_climb_sva
       1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2)
   };
 
-  // room of the windows and other values of the pair tick, second-cycle
-  // flag, smallest room, set-up, wait, slots, full-step targets, their top,
+  // room of the windows, held codes and other values of the pair tick,
+  // second-cycle flag, smallest room and pair floor, set-up, wait, slots,
+  // full-step targets, their top,
   // entry needed, request, members, estimates, rail difference, mean, rail
   // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
   // level target, rise flag, level top, level sum, level entry, level left,
@@ -107,7 +108,7 @@ module lyr_climb_sva
   // room times voltage, current term, pair's mean current and present
   // current times n
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
-      117 + 3 * SAMPLE_W + GAIN_W + 1, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
+      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
       8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W
