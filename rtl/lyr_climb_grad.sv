@@ -109,7 +109,11 @@ module lyr_climb_grad
   fcode_t                    top_now;
   fcode_t                    f_lo_q;
   fcode_t [NUM_CLUSTERS-1:0] f_hi_q;
+  fcode_t [NUM_CLUSTERS-1:0] ceiling_q;
   fcode_t [NUM_CLUSTERS-1:0] cap_q;
+  logic                      cap_next_q;
+  logic                      en_cap_flag;
+  logic                      en_cap;
 
   // Highest compute entry whose guarded code stays within 8 bits
   always_comb begin
@@ -122,24 +126,42 @@ module lyr_climb_grad
     end
   end
 
-  assign en_limits = first;
+  assign en_limits   = first;
+  assign en_cap_flag = first || cap_next_q;
+  assign en_cap      = cap_next_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f_lo_q <= '0;
-      f_hi_q <= '0;
-      cap_q  <= '0;
+      f_lo_q    <= '0;
+      f_hi_q    <= '0;
+      ceiling_q <= '0;
     end else if (en_limits) begin
       f_lo_q <= f_lo_now;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         f_hi_q[c] <= min_fcode(fmax[c], top_now);
-        cap_q[c] <= min_fcode(
-            min_fcode(
-                fmax[c], top_now
-            ),
-            min_fcode(
-                min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX)
+        ceiling_q[c] <= min_fcode(
+            min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
         );
+      end
+    end
+  end
+
+  // The cluster's top is formed one cycle after the sample, because the entry
+  // search and the ceilings do not fit one cycle together
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_next_q <= 1'b0;
+    end else if (en_cap_flag) begin
+      cap_next_q <= first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_q <= '0;
+    end else if (en_cap) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        cap_q[c] <= min_fcode(f_hi_q[c], ceiling_q[c]);
       end
     end
   end

@@ -8,7 +8,7 @@ module lyr_climb_sva
     parameter int unsigned TOP_GROUPS    = 24,
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
-    parameter int unsigned GRAD_GROUPS   = 3,
+    parameter int unsigned GRAD_GROUPS   = 5,
     parameter int unsigned BUDGET_GROUPS = 47,
     parameter int unsigned PAIR_GROUPS   = 7
 ) (
@@ -89,11 +89,11 @@ module lyr_climb_sva
   // digits, a 19-bit sum and carry each), their flag, product
   localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 4 * 2 * 19, 1, 32};
 
-  // limits, λ, cluster state with the knee floors, their throughputs and
-  // valid bits
+  // limits and ceilings, λ, cluster state with the knee floors, their
+  // throughputs and valid bits, top flag, cluster tops
   localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
       FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W,
-      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2)
+      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2), 1, NUM_CLUSTERS * FCODE_W
   };
 
   // room of the windows, held codes and other values of the pair tick,
@@ -466,7 +466,9 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_seq.en_count,
       u_seq.en_busy
     }),
-    .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
+    .grad_en({
+      u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
+    }),
     .budget_en({
       u_budget.u_headroom.en_current_present,
       u_budget.u_headroom.en_current_pair,
