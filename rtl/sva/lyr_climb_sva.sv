@@ -10,7 +10,8 @@ module lyr_climb_sva
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
     parameter int unsigned BUDGET_GROUPS = 47,
-    parameter int unsigned PAIR_GROUPS   = 7
+    parameter int unsigned PAIR_GROUPS   = 7,
+    parameter int unsigned MUL_W         = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -42,6 +43,13 @@ module lyr_climb_sva
     input logic                           est_req,
     input logic                           est_wait,
     input logic   [             3:0]      chosen,
+
+    // Shared multiplier requests
+    input logic             phase_on,
+    input logic             grad_mul_en,
+    input logic             budget_mul_en,
+    input logic [MUL_W-1:0] budget_mul_x,
+    input logic [MUL_W-1:0] budget_mul_y,
 
     // Register group enables
     input logic [   TOP_GROUPS-1:0] top_en,
@@ -275,6 +283,18 @@ module lyr_climb_sva
     (grad_state == {1'b1, 5'd19}) || (grad_state == {1'b1, 5'd24}) |-> en_operand)
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
 
+  // The multiplier ORs the budget operands into the gradient ones, which
+  // holds only while the budget drives zeros outside its own slots
+  a_budget_operands_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !budget_mul_en |-> ((budget_mul_x == '0) && (budget_mul_y == '0)))
+  else $error("budget multiplier operands not zero outside its slots");
+
+  a_budget_slots_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    budget_mul_en |-> (!grad_mul_en && !phase_on))
+  else $error("budget multiplier slot meets the gradient or phase pass");
+
   a_estimate_request_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) est_req |=> (!est_req && (est_wait || !busy)))
   else $error("estimate request not a single pulse followed by the wait");
@@ -426,6 +446,11 @@ bind lyr_climb lyr_climb_sva u_sva (
     .est_req(u_budget.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
+    .phase_on(u_seq.phase_on),
+    .grad_mul_en(grad_mul_en),
+    .budget_mul_en(budget_mul_en),
+    .budget_mul_x(budget_mul_x),
+    .budget_mul_y(budget_mul_y),
     .top_en({
       en_price_valid,
       u_status.en_event,
