@@ -15,39 +15,24 @@ module lyr_timebase
   // Limits
   // --------------------------------------------------------------------------
   // The power and limiter sequences need 16 cycles between ticks
-  localparam logic [CPU_W-1:0] CYCLES_MIN = CPU_W'(20);
-  localparam logic [EPOCH_W-1:0] EPOCH_MIN = EPOCH_W'(10);
-  localparam logic [EPOCH_W-1:0] EPOCH_MAX = EPOCH_W'(10000);
-
-  logic [  CPU_W-1:0] cycles_per_us;
-  logic [  CPU_W-1:0] cycle_last;
-  logic [EPOCH_W-1:0] epoch_len;
-  logic [EPOCH_W-1:0] epoch_last;
-
-  assign cycles_per_us = (cfg.time_cfg.cycles_per_us < CYCLES_MIN) ? CYCLES_MIN
-                                                                   : cfg.time_cfg.cycles_per_us;
-  assign cycle_last = cycles_per_us - CPU_W'(1);
-
-  always_comb begin
-    if (cfg.time_cfg.epoch_len_us < EPOCH_MIN) begin
-      epoch_len = EPOCH_MIN;
-    end else if (cfg.time_cfg.epoch_len_us > EPOCH_MAX) begin
-      epoch_len = EPOCH_MAX;
-    end else begin
-      epoch_len = cfg.time_cfg.epoch_len_us;
-    end
-  end
-
-  assign epoch_last = epoch_len - EPOCH_W'(1);
+  localparam logic [CPU_W:0] CYCLES_MIN = (CPU_W + 1)'(20);
+  localparam logic [EPOCH_W:0] EPOCH_MIN = (EPOCH_W + 1)'(10);
+  localparam logic [EPOCH_W:0] EPOCH_MAX = (EPOCH_W + 1)'(10000);
 
   // --------------------------------------------------------------------------
   // Cycle counter
   // --------------------------------------------------------------------------
+  // Each count is compared one ahead, with the setting and with its clamp in
+  // parallel, so that no clamp or subtraction lies between the late register
+  // settings and the wrap, which enables every timestamp bit.
   logic [CPU_W-1:0] cycle_count;
+  logic [  CPU_W:0] cycle_ahead;
   logic             us_wrap;
 
   // A lowered divider must not strand the count above the new limit
-  assign us_wrap = (cycle_count >= cycle_last);
+  assign cycle_ahead = {1'b0, cycle_count} + (CPU_W + 1)'(1);
+  assign us_wrap = (cycle_ahead >= CYCLES_MIN) &&
+      (cycle_ahead >= {1'b0, cfg.time_cfg.cycles_per_us});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,7 +40,7 @@ module lyr_timebase
     end else if (us_wrap) begin
       cycle_count <= '0;
     end else begin
-      cycle_count <= cycle_count + CPU_W'(1);
+      cycle_count <= cycle_ahead[CPU_W-1:0];
     end
   end
 
@@ -63,9 +48,14 @@ module lyr_timebase
   // Epoch counter
   // --------------------------------------------------------------------------
   logic [EPOCH_W-1:0] us_count;
+  logic [  EPOCH_W:0] us_ahead;
+  logic               epoch_full;
   logic               epoch_wrap;
 
-  assign epoch_wrap = us_wrap && (us_count >= epoch_last);
+  assign us_ahead = {1'b0, us_count} + (EPOCH_W + 1)'(1);
+  assign epoch_full = (us_ahead >= EPOCH_MIN) &&
+      ((us_ahead >= {1'b0, cfg.time_cfg.epoch_len_us}) || (us_ahead >= EPOCH_MAX));
+  assign epoch_wrap = us_wrap && epoch_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,7 +63,7 @@ module lyr_timebase
     end else if (epoch_wrap) begin
       us_count <= '0;
     end else if (us_wrap) begin
-      us_count <= us_count + EPOCH_W'(1);
+      us_count <= us_ahead[EPOCH_W-1:0];
     end
   end
 
