@@ -26,11 +26,12 @@ module lyr_log_rail
   // Entry lookup at the tick
   // ==========================================================================
   // VCODE + LL_GUARD >= ack is tested as VCODE >= ack - LL_GUARD, with the
-  // difference held at 0, so that no sum can wrap.
+  // difference held at 0, so that no sum can wrap. The entry is held one-hot,
+  // so that no select bit fans out to a 32-way mux of whole counters.
   vcode_t [NUM_RAILS-1:0]                              bound;
   logic   [NUM_RAILS-1:0][VF_ENTRIES-1:0][VCODE_W-1:0] table_vcode;
   entry_t [NUM_RAILS-1:0]                              entry_d;
-  entry_t [NUM_RAILS-1:0]                              entry_q;
+  logic   [NUM_RAILS-1:0][VF_ENTRIES-1:0]              entry_hot_q;
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     assign bound[r] = (vcode_ack[r] > ll_guard[r]) ? (vcode_ack[r] - ll_guard[r]) : '0;
@@ -50,12 +51,16 @@ module lyr_log_rail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry_q <= '0;
-      step_q  <= 1'b0;
+      entry_hot_q <= '0;
+      step_q      <= 1'b0;
     end else begin
       step_q <= us_tick;
       if (us_tick) begin
-        entry_q <= entry_d;
+        for (int r = 0; r < NUM_RAILS; r++) begin
+          for (int i = 0; i < VF_ENTRIES; i++) begin
+            entry_hot_q[r][i] <= (entry_d[r] == entry_t'(i));
+          end
+        end
       end
     end
   end
@@ -77,13 +82,23 @@ module lyr_log_rail
   // Counters
   // ==========================================================================
   logic                                       bump;
+  res_count_t [NUM_RAILS-1:0]                 count_now;
   res_count_t [NUM_RAILS-1:0]                 count_next;
   res_count_t [NUM_RAILS-1:0][VF_ENTRIES-1:0] count_q;
 
   assign bump = step_q && !clear && !lost_q;
 
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      count_now[r] = '0;
+      for (int i = 0; i < VF_ENTRIES; i++) begin
+        count_now[r] |= count_q[r][i] & {RES_W{entry_hot_q[r][i]}};
+      end
+    end
+  end
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_count
-    assign count_next[r] = count_q[r][entry_q[r]] + res_count_t'(1);
+    assign count_next[r] = count_now[r] + res_count_t'(1);
 
     for (genvar i = 0; i < VF_ENTRIES; i++) begin : g_entry
       always_ff @(posedge clk) begin
@@ -91,7 +106,7 @@ module lyr_log_rail
           count_q[r][i] <= '0;
         end else if (clear) begin
           count_q[r][i] <= '0;
-        end else if (bump && (entry_q[r] == entry_t'(i))) begin
+        end else if (bump && entry_hot_q[r][i]) begin
           count_q[r][i] <= count_next[r];
         end
       end
