@@ -8,9 +8,10 @@ module lyr_climb_sva
     parameter int unsigned TOP_GROUPS    = 24,
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
-    parameter int unsigned GRAD_GROUPS   = 3,
+    parameter int unsigned GRAD_GROUPS   = 5,
     parameter int unsigned BUDGET_GROUPS = 47,
-    parameter int unsigned PAIR_GROUPS   = 7
+    parameter int unsigned PAIR_GROUPS   = 7,
+    parameter int unsigned MUL_W         = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -42,6 +43,13 @@ module lyr_climb_sva
     input logic                           est_req,
     input logic                           est_wait,
     input logic   [             3:0]      chosen,
+
+    // Shared multiplier requests
+    input logic             phase_on,
+    input logic             grad_mul_en,
+    input logic             budget_mul_en,
+    input logic [MUL_W-1:0] budget_mul_x,
+    input logic [MUL_W-1:0] budget_mul_y,
 
     // Register group enables
     input logic [   TOP_GROUPS-1:0] top_en,
@@ -85,18 +93,20 @@ module lyr_climb_sva
       NUM_CLUSTERS * 32 + 32 + COUNT_W + SAMPLE_W + COUNT_W
   };
 
-  // busy, count and pass decode, pair flags, operands, operand flag, product
-  localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 32, 1, 32};
+  // busy, count and pass decode, pair flags, multiplier digit words (four
+  // digits, a 19-bit sum and carry each), their flag, product
+  localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 4 * 2 * 19, 1, 32};
 
-  // limits, λ, cluster state with the knee floors, their throughputs and
-  // valid bits
+  // limits and ceilings, λ, cluster state with the knee floors, their
+  // throughputs and valid bits, top flag, cluster tops
   localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
       FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W,
-      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2)
+      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2), 1, NUM_CLUSTERS * FCODE_W
   };
 
-  // room of the windows and other values of the pair tick, second-cycle
-  // flag, smallest room, set-up, wait, slots, full-step targets, their top,
+  // room of the windows, held codes and other values of the pair tick,
+  // second-cycle flag, smallest room and pair floor, set-up, wait, slots,
+  // full-step targets, their top,
   // entry needed, request, members, estimates, rail difference, mean, rail
   // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
   // level target, rise flag, level top, level sum, level entry, level left,
@@ -106,7 +116,7 @@ module lyr_climb_sva
   // room times voltage, current term, pair's mean current and present
   // current times n
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
-      117 + 3 * SAMPLE_W + GAIN_W + 1, 1, 16, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
+      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
       8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W
@@ -119,7 +129,7 @@ module lyr_climb_sva
   };
 
   localparam int unsigned PHASE_GROUPS = 11;
-  localparam int unsigned SLOT_GROUPS  = 26;
+  localparam int unsigned SLOT_GROUPS  = 27;
 
   // Phase pass: staged sums (0), 1, 2, 3, 4, 7, 8, 11, 12, the test bits and
   // the flags (15)
@@ -130,16 +140,17 @@ module lyr_climb_sva
   };
 
   // Gradient pass, one group per slot that writes. Slots 18, 19, 20 and 23
-  // also hold the knee floor operands, partial products, chunk differences
-  // and verdict, and the last group is the knee carry.
+  // also hold the knee floor operands, half products, chunk differences
+  // and verdict. The group after them is the knee carry, and the last one
+  // the floor terms of slot 26.
   localparam int GRAD_SLOT[SLOT_GROUPS] = '{
       0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 26, 27, 19, 20,
-      -1
+      -1, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
       160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
       13 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, 1, 18, 24 + 1, FCODE_W, 1,
-      2 * (FCODE_W + 13) * 3 + 2 * (FCODE_W + 10), 2 * 22 + 19, 10
+      4 * (FCODE_W / 2 + 13) * 3 + 4 * (FCODE_W / 2 + 10), 2 * 22 + 19, 10, 1 + 2 * FCODE_W
   };
   // verilog_format: on
 
@@ -284,6 +295,18 @@ module lyr_climb_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (grad_state == {1'b1, 5'd19}) || (grad_state == {1'b1, 5'd24}) |-> en_operand)
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
+
+  // The multiplier ORs the budget operands into the gradient ones, which
+  // holds only while the budget drives zeros outside its own slots
+  a_budget_operands_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !budget_mul_en |-> ((budget_mul_x == '0) && (budget_mul_y == '0)))
+  else $error("budget multiplier operands not zero outside its slots");
+
+  a_budget_slots_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    budget_mul_en |-> (!grad_mul_en && !phase_on))
+  else $error("budget multiplier slot meets the gradient or phase pass");
 
   a_estimate_request_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -441,6 +464,11 @@ bind lyr_climb lyr_climb_sva u_sva (
     .est_req(u_budget.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
+    .phase_on(u_seq.phase_on),
+    .grad_mul_en(grad_mul_en),
+    .budget_mul_en(budget_mul_en),
+    .budget_mul_x(budget_mul_x),
+    .budget_mul_y(budget_mul_y),
     .top_en({
       en_price_valid,
       u_status.en_event,
@@ -481,7 +509,9 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_seq.en_count,
       u_seq.en_busy
     }),
-    .grad_en({u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits}),
+    .grad_en({
+      u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
+    }),
     .budget_en({
       u_budget.u_headroom.en_current_present,
       u_budget.u_headroom.en_current_pair,
