@@ -188,10 +188,19 @@ foreach head $hold_heads {
     set start logic
     set end   logic
   } else {
-    set start [point_kind $block [get_full_name [get_property $path startpoint]]]
+    set start_name [get_full_name [get_property $path startpoint]]
+    set start [point_kind $block $start_name]
     set end   [point_kind $block [get_full_name [get_property $path endpoint]]]
   }
-  incr hold_class($start,$end) [chain_size $head]
+  set size [chain_size $head]
+  incr hold_class($start,$end) $size
+  if {$start eq "port"} {
+    regsub {\[[0-9]+\]$} $start_name {} bus
+    if {![info exists hold_bus($bus)]} {
+      set hold_bus($bus) 0
+    }
+    incr hold_bus($bus) $size
+  }
 }
 
 put_figure $out hold_buffers $hold_total
@@ -201,6 +210,9 @@ foreach start $kinds {
       put_figure $out hold_buffers_${start}_to_${end} $hold_class($start,$end)
     }
   }
+}
+foreach bus [lsort [array names hold_bus]] {
+  put_figure $out hold_buffers_bus_$bus $hold_bus($bus)
 }
 
 close $out
