@@ -19,13 +19,25 @@ empty :=
 space := $(empty) $(empty)
 
 .PHONY: pnr-run pnr-synth pnr-flow pnr-report pnr-eq pnr-gls
-# The steps run in order, each on the output of the one before
+# Synthesis and the flow stop the run where they fail. The checks on the
+# routed netlist all run, so that one summary gives every figure and verdict,
+# and the run fails after it if any of them failed.
+PNR_STEPS = $(PNR_DIR)/steps.txt
+
 pnr-run:
-	$(MAKE) pnr-synth
-	$(MAKE) pnr-flow
-	$(MAKE) pnr-report
-	$(MAKE) pnr-eq
-	$(MAKE) pnr-gls
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_STEPS)
+	@failed=0; \
+	  for step in pnr-synth pnr-flow pnr-eq pnr-gls pnr-report; do \
+	    start=$$(date +%s); status=0; \
+	    $(MAKE) $$step || status=$$?; \
+	    echo "$$step $$status $$(( $$(date +%s) - start ))" >> $(PNR_STEPS); \
+	    if test $$status -ne 0; then \
+	      failed=1; \
+	      case $$step in pnr-synth|pnr-flow) break;; esac; \
+	    fi; \
+	  done; \
+	  test $$failed -eq 0
 
 # ----------------------------------------------------------------------------
 # Synthesis with the stages that guide eqcheck
@@ -60,7 +72,8 @@ pnr-flow:
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  --out $(PNR_DIR)/summary.rpt
+	  --equivalence $(EQ_DIR)/exit_status --gate-level $(GLS_DIR)/summary.txt \
+	  --steps $(PNR_STEPS) --out $(PNR_DIR)/summary.rpt
 
 # ----------------------------------------------------------------------------
 # Routed netlist against the RTL: eqcheck
@@ -100,7 +113,7 @@ pnr-eq:
 	  echo "log_file: eq/eq.log"; \
 	} > $(EQ_DIR)/job.yaml
 	cd $(PNR_DIR) && $(EQCHECK) --config eq/job.yaml > eq/run.log 2>&1; \
-	  status=$$?; tail -5 eq/run.log; \
+	  status=$$?; echo $$status > eq/exit_status; tail -5 eq/run.log; \
 	  test $$status -eq 0 || { echo "pnr-eq: eqcheck exit $$status, not a pass" >&2; exit 1; }
 
 # ----------------------------------------------------------------------------
@@ -132,12 +145,15 @@ pnr-gls:
 	    $(POPPY) sim --threads 1 -f $(GLS_F) $(GLS_DIR)/$(TOP)_gate.v $(ASAP7_CELL_MODELS) -nospecify \
 	      --top $$top --seed $$seed +TEST=$$test > $$log 2>&1 || status=$$?; \
 	    local seconds=$$(( $$(date +%s) - start )); \
+	    local verdict=FAIL; \
 	    if test $$status -eq 0 && grep -q '^TEST PASSED' $$log \
 	       && ! grep -qE 'TEST FAILED|^(ERROR|FATAL)|Assertion failed|assertion failed' $$log; then \
-	      echo "gls: $$test $$seed PASS ($$seconds s)"; \
+	      verdict=PASS; \
 	    else \
-	      echo "gls: $$test $$seed FAIL ($$seconds s, $$log)"; touch $(GLS_DIR)/$$top.$$test.$$seed.fail; \
+	      touch $(GLS_DIR)/$$top.$$test.$$seed.fail; \
 	    fi; \
+	    echo "gls: $$test $$seed $$verdict ($$seconds s, $$log)"; \
+	    echo "$$test $$seed $$verdict $$seconds" > $(GLS_DIR)/$$top.$$test.$$seed.result; \
 	  }; \
 	  running=0; \
 	  while read -r top test seed rest; do \
@@ -149,4 +165,5 @@ pnr-gls:
 	  wait; \
 	  failed=$$(find $(GLS_DIR) -name '*.fail' | wc -l); \
 	  echo "gls: $$rows rows, $$failed failed"; \
+	  { echo "rows $$rows"; cat $(GLS_DIR)/*.result 2>/dev/null; } > $(GLS_DIR)/summary.txt; \
 	  test $$failed -eq 0
