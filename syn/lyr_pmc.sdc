@@ -33,8 +33,8 @@ set io_min_delay [expr {0.05 * $clk_period}]
 # that launch the inputs and capture the outputs are clocked with the flops
 # inside at every corner. Port delays therefore count from the clock at one
 # sink of the block's own tree. A virtual clock cannot do this, because its
-# latency is one value for both corners while the routed tree spans 241 to
-# 299 ps at WC and 143 to 182 ps at BC. Timed that way at WC, the inputs
+# latency is one value for both corners while the routed tree spans 270 to
+# 321 ps at WC and 155 to 187 ps at BC. Timed that way at WC, the inputs
 # were launched 90 to 150 ps before their capture in the estimate that steers
 # the hold repair, which then padded almost every act_count bit.
 #
@@ -47,8 +47,9 @@ if {[llength $soc_reference_sink] != 1} {
 }
 
 # A SoC flop may sit anywhere in the spread of the tree, so the hold budgets
-# lose and the setup budgets gain the routed spread of the slow corner
-# (58 ps). It must follow the tree when the tree changes.
+# lose and the setup budgets gain the routed spread of the slow corner (51
+# and 58 ps on two layouts of this RTL). It must follow the tree when the
+# tree changes.
 set soc_tree_spread 60
 
 set port_max_delay [expr {$io_max_delay + $soc_tree_spread}]
