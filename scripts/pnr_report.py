@@ -93,6 +93,7 @@ def gate_level(path):
     words = lines[0].split() if lines else []
     if len(words) != 2 or words[0] != "rows" or not words[1].isdigit():
         fail(f"{path}: no row count")
+    expected = int(words[1])
     rows = []
     for number, line in enumerate(lines[1:], 2):
         words = line.split()
@@ -100,7 +101,6 @@ def gate_level(path):
             fail(f"{path}:{number}: cannot parse '{line}'")
         rows.append(words)
     passed = sum(1 for row in rows if row[2] == "PASS")
-    expected = int(lines[0].split()[1])
     verdict = f"{passed} of {expected} pass"
     return rows, verdict, expected > 0 and passed == expected
 
