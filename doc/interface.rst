@@ -3301,11 +3301,11 @@ All sensors of a monitored zone stale                     Zone held at THERM_FLO
 
 The SoC must balance its clock tree to the sinks of this block. The SoC flops
 that drive the inputs of ``lyr_pmc`` and capture its outputs must then see
-about the same clock insertion delay as the flops inside the block, and the
-port timing below holds only under that rule. The block is timed with these
-flops on a virtual clock whose source latency spans the insertion delay of
-the block's routed clock tree at the slow corner. The values must be updated
-whenever that clock tree changes.
+the same clock insertion delay as the flops inside the block, within the
+spread of the block's own tree, and the port timing below holds only under
+that rule. The block is timed with every port delay counted from the clock at
+one sink of its own tree, so the launch and capture follow the tree at each
+corner.
 
 The table below gives the values that the port constraints assume, at
 400 MHz (2,500 ps).
@@ -3313,15 +3313,17 @@ The table below gives the values that the port constraints assume, at
 ==================================  ==============  ========================================
 Quantity                            Value           Note
 ==================================  ==============  ========================================
-SoC clock source latency            240 ps early,   Spans the block's routed tree, 241 to
-                                    300 ps late     293 ps at the slow corner
-Input and output delay, maximum     1,000 ps        40 % of the cycle on the SoC side
-Input and output delay, minimum     125 ps          5 % of the cycle
-``rst_n`` input delay, maximum      250 ps          From a reset synchronizer flop placed
-                                                    beside the block
+Input and output delay, maximum     1,060 ps        40 % of the cycle on the SoC side, plus
+                                                    the tree spread
+Input and output delay, minimum     65 ps           5 % of the cycle, less the tree spread
+``rst_n`` input delay, maximum      310 ps          From a reset synchronizer flop placed
+                                                    beside the block, plus the tree spread
+Tree spread                         60 ps           Routed spread of the block's tree at
+                                                    the slow corner, 51 to 58 ps
 ==================================  ==============  ========================================
 
-At the fast corner both trees are about 100 ps shorter, and one pair of
-latency values serves both corners. A SoC that cannot balance its tree to
-these sinks must add the difference to the port budgets, and the block must
-be timed again with the new latency.
+A SoC flop may sit anywhere in that spread, so the spread is taken from the
+hold budgets and added to the setup budgets. It must be measured again
+whenever the block's clock tree changes. A SoC that cannot balance its tree
+to these sinks must add the difference to the port budgets, and the block
+must be timed again.
