@@ -22,6 +22,7 @@ MACRO_F      ?= rtl/macro_models/macro_models.f
 MACRO_MODELS ?= rtl/macro_models/fakeram7_256x32.sv rtl/macro_models/fakeram7_128x64.sv
 TB_F         ?= dv/tb.f
 REGRESS_LIST ?= dv/regress.list $(sort $(wildcard dv/regress_*.list))
+SEEDS_LIST   ?= dv/seeds.list
 LINT_WAIVERS ?= rtl/lint/verilator.vlt
 SDC          ?= syn/lyr_pmc.sdc
 
@@ -38,7 +39,8 @@ include tools/pnr.mk
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all check lint test vtest elab synth pnr coverage mutants mutant-draw mutant-prune clean tools-check
+.PHONY: all check lint test test-seeds vtest elab synth pnr coverage mutants mutant-draw mutant-prune
+.PHONY: clean tools-check
 
 all: lint test elab
 
@@ -46,29 +48,43 @@ all: lint test elab
 # CI checks
 # ----------------------------------------------------------------------------
 # After lint and elaboration the two simulators, the mutants and the proofs
-# all start at once and share the cores, so no stage waits for the tail of
-# another. The mutants and proofs take at least two jobs each, because on two
-# cores a stage with one job would keep the other core idle once the
-# simulators end.
-HALF_JOBS    = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+# start at once. Every simulation, proof and C++ compile among them takes one
+# of JOBS slots (scripts/jobslots.py), so together they never run more jobs
+# than there are cores. The Verilator build goes ahead of the others, because
+# it and its rows are the longest path.
+SLOT_DIR     = $(abspath $(BUILD))/slots
+PART_LOG    ?= $(abspath $(BUILD))/parts.log
+PART         = scripts/part.sh
 MUTANT_JOBS ?= $(JOBS)
 FORMAL_JOBS ?= $(JOBS)
+export PART_LOG
 
-# Wall-clock limits of CI, which only stop a run that hangs. On a loaded
-# machine a voltage_first proof took 96 s of CPU and over six minutes of wall
-# time, past the 420 s a proof gets outside CI. CI therefore gives each proof
-# and each mutant proof 30 minutes and each mutant's test 15 minutes.
+# Wall-clock limits of CI, which only stop a run that hangs. A limit counts
+# from the moment a job holds its slot, not from when it was queued.
 CHECK_LIMITS = FORMAL_TIMEOUT=1800 MUTANT_TIMEOUT=900 MUTANT_PROOF_TIMEOUT=1800
 
+CHECK_PARTS  = vtest regress mutants formal
+
 check:
-	$(MAKE) --no-print-directory lint elab
-	$(MAKE) --no-print-directory -j4 -Otarget regress vtest mutants formal \
-	  MUTANT_JOBS=$(HALF_JOBS) FORMAL_JOBS=$(HALF_JOBS) $(CHECK_LIMITS)
+	@mkdir -p $(BUILD)
+	$(PART) lint $(MAKE) --no-print-directory lint
+	$(PART) elab $(MAKE) --no-print-directory elab
+	$(PYTHON) scripts/jobslots.py --create $(SLOT_DIR) $(JOBS)
+	JOB_SLOTS=$(SLOT_DIR) $(MAKE) --no-print-directory -j$(words $(CHECK_PARTS)) -Otarget \
+	  $(addprefix check-,$(CHECK_PARTS)) $(CHECK_LIMITS)
+
+.PHONY: $(addprefix check-,$(CHECK_PARTS))
+$(addprefix check-,$(CHECK_PARTS)): check-%:
+	$(PART) $* $(MAKE) --no-print-directory $*
 
 lint: lint-verilator lint-slang
 
 test:
 	$(MAKE) --no-print-directory -j2 -Otarget regress vtest
+
+# Climber targets at their second and third seeds (not part of CI)
+test-seeds:
+	$(MAKE) --no-print-directory regress REGRESS_LIST="$(SEEDS_LIST)" TEST_DIR=$(BUILD)/seeds
 
 vtest: vtest-run
 

@@ -297,14 +297,16 @@ def main():
     # Build each testbench and start its rows as soon as it is built
     config = write_config(out)
     built = vregress.build_and_run(rows, out, args, extra=[config],
-                                   plusargs=["+verilator+coverage+file+{run_dir}/coverage.dat"])
+                                   plusargs=["+verilator+coverage+file+{run_dir}/coverage.dat"],
+                                   outputs=["coverage.dat"])
     rows.sort(key=lambda row: order.index(row_name(row)))
     for top, status in sorted(built.items()):
         if not status:
             problems.append(f"testbench {top} did not build, see {out / top / 'build.log'}")
     ran = [row for row in rows if "run_dir" in row]
+    reused = sum(1 for row in ran if row.get("reused"))
     passed, failed = vregress.report(rows, built, out, args.results)
-    print(f"rows: {passed} passed, {failed} failed")
+    print(f"rows: {passed} passed, {failed} failed, {reused} taken from an earlier run")
     for row in ran:
         row["data"] = row["run_dir"] / "coverage.dat"
         if not row["data"].is_file():
@@ -361,9 +363,18 @@ def main():
             problems.append(f"{waiver['where']}: no {waiver['kind']} point at "
                             f"{waiver['file']}:{waiver['line']}")
 
+    # A figure over fewer rows than listed is partial and cannot pass
+    counted_rows = sum(1 for row in ran if row["data"])
+    scope = f"{counted_rows} of {len(rows)} rows"
+    if counted_rows < len(rows):
+        scope = f"{scope} (PARTIAL)"
+        problems.append(f"partial figure over {counted_rows} of {len(rows)} rows; "
+                        f"run again on the same build to add the rest")
+    text[0] = f"{text[0]} over {scope}"
     report = text + [""] + lines + [""] + waiver_table(waivers) + [""] + row_table(ran)
     report.append("")
-    report.append(f"{len(ran)} rows in {run_seconds:.0f} s, report at "
+    report.append(f"{scope} counted, {reused} of them from an earlier run; "
+                  f"{len(ran) - reused} rows run in {run_seconds:.0f} s, report at "
                   f"{time.time() - start:.0f} s")
     (out / "summary.txt").write_text("\n".join(report) + "\n")
     detail = [f"{name}:{line}: {kind} {comment}"

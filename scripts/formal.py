@@ -17,6 +17,10 @@ import shutil
 import subprocess
 import sys
 import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import jobslots  # noqa: E402
 
 
 # ----------------------------------------------------------------------------
@@ -86,22 +90,26 @@ def run_task(row, formal_dir, build, timeout):
     name = os.path.splitext(os.path.basename(row["sby"]))[0]
     workdir = os.path.join(build, f"{name}_{row['task']}")
     log = f"{workdir}.log"
-    start = time.monotonic()
     status = "ERROR"
-    try:
-        with open(log, "w") as fh:
-            subprocess.run(["sby", "-f", "-d", workdir, row["sby"], row["task"]],
-                           cwd=formal_dir, stdout=fh, stderr=subprocess.STDOUT,
-                           timeout=timeout, check=False)
-        status_file = os.path.join(workdir, "status")
-        if os.path.exists(status_file):
-            with open(status_file) as fh:
-                words = fh.read().split()
-                status = words[0] if words else "ERROR"
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
+    # A proof by induction runs its base case and step side by side, so it
+    # takes a second slot where one is free.
+    wanted = 2 if row["mode"] == "prove" and row["engine"].startswith("smtbmc") else 1
+    with jobslots.slots(wanted):
+        start = time.monotonic()
+        try:
+            with open(log, "w") as fh:
+                subprocess.run(["sby", "-f", "-d", workdir, row["sby"], row["task"]],
+                               cwd=formal_dir, stdout=fh, stderr=subprocess.STDOUT,
+                               timeout=timeout, check=False)
+            status_file = os.path.join(workdir, "status")
+            if os.path.exists(status_file):
+                with open(status_file) as fh:
+                    words = fh.read().split()
+                    status = words[0] if words else "ERROR"
+        except subprocess.TimeoutExpired:
+            status = "TIMEOUT"
+        row["seconds"] = time.monotonic() - start
     row["status"] = status
-    row["seconds"] = time.monotonic() - start
     row["log"] = log
     return row
 
@@ -142,10 +150,24 @@ def main():
         if row["mode"] in ("bmc", "cover") and row["depth"] is None:
             sys.exit(f"error: {row['sby']} task {row['task']}: bounded run without a depth")
 
+    # Longest proofs of the last run first
+    times = os.path.join(build, "seconds.tsv")
+    seconds = {}
+    if os.path.exists(times):
+        with open(times) as fh:
+            for line in fh:
+                words = line.split("\t")
+                if len(words) == 2:
+                    seconds[words[0]] = float(words[1])
+    order = sorted(rows, key=lambda row: -seconds.get(row["property"], 0.0))
+
     begin = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda row: run_task(row, formal_dir, build, args.timeout), rows))
+        list(pool.map(lambda row: run_task(row, formal_dir, build, args.timeout), order))
     elapsed = time.monotonic() - begin
+    with open(times, "w") as fh:
+        for row in sorted(rows, key=lambda row: -row["seconds"]):
+            fh.write(f"{row['property']}\t{row['seconds']:.1f}\n")
 
     # Result table
     lines = []

@@ -27,9 +27,11 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import jobslots  # noqa: E402
 from mutant_draw import read_table, write_table  # noqa: E402
 
 MAX_WAIVERS = 2
@@ -241,16 +243,27 @@ def main():
         root = prepare(row, work)
         if root is None:
             return ("LINE-GONE", "the mutated line is not in the source")
-        return run_proof(root, equivalent[row["id"]][1], 2, args.proof_timeout)
+        with jobslots.slots(2) as held:
+            start = time.monotonic()
+            outcome = run_proof(root, equivalent[row["id"]][1], held or 2,
+                                args.proof_timeout)
+            row["seconds"] = time.monotonic() - start
+        return outcome
+
+    def test(row):
+        start = time.monotonic()
+        outcome = judge(row, work, args.timeout)
+        row["seconds"] = time.monotonic() - start
+        return outcome
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {r["id"]: pool.submit(prove, r) for r in proved}
-        futures.update({r["id"]: pool.submit(judge, r, work, args.timeout) for r in runnable})
+        futures.update({r["id"]: pool.submit(test, r) for r in runnable})
         outcomes.update({key: future.result() for key, future in futures.items()})
     outcomes = [outcomes[r["id"]] for r in selected]
 
     width = max(len(f"{r['file']}:{r['line']}") for r in selected)
-    print(f"{'id':<5} {'unit':<10} {'where':<{width}} {'kind':<8} {'test':<22} result")
+    print(f"{'id':<5} {'unit':<10} {'where':<{width}} {'kind':<8} {'test':<22} {'time':>6}  result")
     bad = 0
     pruned = []
     for row, (result, reason) in zip(selected, outcomes):
@@ -268,8 +281,9 @@ def main():
             bad += 1
             note = f"  ({reason})" if reason else ""
         where = f"{row['file']}:{row['line']}"
+        seconds = f"{row['seconds']:.0f} s" if "seconds" in row else "-"
         print(f"{row['id']:<5} {row['unit']:<10} {where:<{width}} {row['kind']:<8} "
-              f"{row['test']:<22} {result}{note}")
+              f"{row['test']:<22} {seconds:>6}  {result}{note}")
 
     if pruned:
         write_table(args.table, [r for r in rows if r["id"] not in pruned])

@@ -11,6 +11,8 @@ random value drawn from the row's seed. The build therefore always takes
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import shlex
 import shutil
@@ -21,16 +23,66 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import jobslots  # noqa: E402
 from verdict import (filelist_for, judge_log, listed_result, metrics, read_lists,  # noqa: E402
                      row_name)
 
 
 # ----------------------------------------------------------------------------
+# Part log
+# ----------------------------------------------------------------------------
+def log_part(name, event, extra=""):
+    """Write a line of the same form as scripts/part.sh."""
+    load = Path("/proc/loadavg").read_text().split()[0]
+    line = (f"part: {name} {event} {time.strftime('%H:%M:%S', time.gmtime())} load {load} "
+            f"cores {len(os.sched_getaffinity(0))}{extra}")
+    print(line, flush=True)
+    if os.environ.get("PART_LOG"):
+        with open(os.environ["PART_LOG"], "a") as handle:
+            handle.write(line + "\n")
+
+
+# ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".f", ".c", ".h", ".cpp", ".vlt")
+
+
+def fingerprint(command, cxx_opt):
+    """Digest of a build's command and of every source it may read."""
+    digest = hashlib.sha256("\0".join(command + [cxx_opt]).encode())
+    for folder in ("rtl", "dv"):
+        for path in sorted(Path(folder).rglob("*")):
+            if path.suffix in SOURCE_SUFFIXES and path.is_file():
+                digest.update(path.as_posix().encode() + b"\0" + path.read_bytes())
+    for path in command:
+        if path.endswith(".vlt") and Path(path).is_file():
+            digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
+
+
+def build_command(top, out, verilator, flags, extra):
+    obj = out / top / "obj"
+    return shlex.split(verilator) + shlex.split(flags) + ["--x-initial", "unique"] + \
+        [str(item) for item in extra] + ["-Mdir", str(obj), "-f", filelist_for(top) or "",
+                                         "--top-module", top]
+
+
+def reusable_build(top, out, verilator, flags, cxx_opt, extra=()):
+    """True when the last build of top was made from the same command and sources."""
+    stamp = out / top / "build.stamp"
+    binary = out / top / "obj" / f"V{top}"
+    if not (stamp.is_file() and binary.is_file()):
+        return False
+    command = build_command(top, out, verilator, flags, extra)
+    return stamp.read_text().strip() == fingerprint(command, cxx_opt)
+
+
 def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
     """Verilate and compile one testbench; returns (top, built)."""
     obj = out / top / "obj"
+    (out / top / "build.stamp").unlink(missing_ok=True)
+    shutil.rmtree(out / top / "runs", ignore_errors=True)
     if obj.exists():
         shutil.rmtree(obj)
     obj.mkdir(parents=True)
@@ -40,13 +92,14 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
     if filelist is None or not Path(filelist).is_file():
         log.write_text(f"no file list for {top}: {filelist}\n")
         return top, False
-    command = shlex.split(verilator) + shlex.split(flags) + ["--x-initial", "unique"] + \
-        [str(item) for item in extra] + ["-Mdir", str(obj), "-f", filelist, "--top-module", top]
+    command = build_command(top, out, verilator, flags, extra)
+    stamp = fingerprint(command, cxx_opt)
     with log.open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode:
-            return top, False
+        with jobslots.slots(first=True):
+            if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode:
+                return top, False
 
         # The testbench module's own files hold its test process as one coroutine
         # of several megabytes, which takes four to nine minutes to compile at
@@ -55,8 +108,11 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
         unoptimised = sorted(path.with_suffix(".o").name
                              for path in obj.glob(f"{prefix}_{top}__[0-9]*.cpp")
                              if not path.stem.endswith("__Slow"))
+        # Each compile waits for a job slot, ahead of the other runners, because
+        # this build and its rows are the longest path of a check.
+        slot = f"{sys.executable} {Path(__file__).resolve().parent / 'jobslots.py'} --first"
         rules = [f"include {prefix}.mk", f"OPT_FAST   = {cxx_opt}", "OPT_SLOW   =",
-                 f"OPT_GLOBAL = {cxx_opt}"]
+                 f"OPT_GLOBAL = {cxx_opt}", f"OBJCACHE   = {slot}"]
         if unoptimised:
             names = " ".join(unoptimised)
             rules += [f"{names}: OPT_FAST = $(OPT_SLOW)",
@@ -67,32 +123,71 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
         handle.write(" ".join(command) + "\n")
         handle.flush()
         status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-    return top, status == 0 and (obj / prefix).is_file()
+    built = status == 0 and (obj / prefix).is_file()
+    if built:
+        (out / top / "build.stamp").write_text(stamp + "\n")
+    return top, built
+
+
+def timed_build(top, *arguments):
+    name = f"verilator-build-{top}"
+    log_part(name, "started")
+    start = time.time()
+    result = build(top, *arguments)
+    log_part(name, "ended", f" after {time.time() - start:.0f} s exit {0 if result[1] else 1}")
+    return result
 
 
 # ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
-def run_row(row, out, timeout, plusargs=()):
-    """Run one row; fills in result, seconds and run_dir."""
-    run_dir = out / row["top"] / "runs" / f"{row['test']}.{row['seed']}"
+def row_folder(row, out):
+    return out / row["top"] / "runs" / f"{row['test']}.{row['seed']}"
+
+
+def reuse_row(row, out, outputs):
+    """Take the verdict of an earlier run of the row, if it and its outputs exist."""
+    run_dir = row_folder(row, out)
+    verdict = run_dir / "verdict.json"
+    if not verdict.is_file() or not all((run_dir / name).is_file() for name in outputs):
+        return False
+    try:
+        kept = json.loads(verdict.read_text())
+        row.update({key: kept[key] for key in ("result", "reason", "metrics", "seconds")})
+    except (ValueError, KeyError):
+        return False
+    row["run_dir"] = run_dir
+    row["reused"] = True
+    return True
+
+
+def run_row(row, out, timeout, plusargs=(), deadline=None):
+    """Run one row; fills in result, seconds and run_dir.
+
+    A row whose turn comes after the deadline is left out and gets no run_dir.
+    """
+    if deadline is not None and time.time() > deadline:
+        return row
+    run_dir = row_folder(row, out)
     shutil.rmtree(run_dir, ignore_errors=True)
     run_dir.mkdir(parents=True)
     binary = (out / row["top"] / "obj" / f"V{row['top']}").resolve()
     command = [str(binary), f"+TEST={row['test']}", f"+verilator+seed+{row['seed']}",
                f"+verilator+rand+reset+{2 if row['randstate'] else 0}"]
     command += [argument.format(run_dir=run_dir) for argument in plusargs]
-    start = time.time()
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, errors="replace",
-                                timeout=timeout)
-        text = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = expired.stdout or ""
-        text = text.decode(errors="replace") if isinstance(text, bytes) else text
-        text += "\nvregress: timeout\n"
-        status = None
+    with jobslots.slots():
+        start = time.time()
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, errors="replace",
+                                    timeout=timeout)
+            text = result.stdout + result.stderr
+            status = result.returncode
+        except subprocess.TimeoutExpired as expired:
+            text = expired.stdout or ""
+            text = text.decode(errors="replace") if isinstance(text, bytes) else text
+            text += "\nvregress: timeout\n"
+            status = None
+        row["seconds"] = time.time() - start
     (run_dir / "log").write_text(" ".join(command) + "\n" + text + f"\n# exit status {status}\n")
     if status is None:
         verdict, row["reason"] = "TIMEOUT", "timeout"
@@ -100,8 +195,9 @@ def run_row(row, out, timeout, plusargs=()):
         verdict, row["reason"] = judge_log(text, status == 0)
     row["result"] = listed_result(row, verdict)
     row["metrics"] = metrics(text)
-    row["seconds"] = time.time() - start
     row["run_dir"] = run_dir
+    (run_dir / "verdict.json").write_text(json.dumps(
+        {key: row[key] for key in ("result", "reason", "metrics", "seconds")}) + "\n")
     return row
 
 
@@ -118,26 +214,37 @@ def previous_seconds(path):
     return seconds
 
 
-def build_and_run(rows, out, args, extra=(), plusargs=()):
+def build_and_run(rows, out, args, extra=(), plusargs=(), outputs=()):
     """Build every testbench the rows name, then run the rows, longest first.
 
-    Returns {top: built}. A row starts as soon as its testbench is built.
+    Returns {top: built}. A row starts as soon as its testbench is built. With
+    args.resume a build made from the same command and sources is kept, and so
+    is every row of it that left its verdict and outputs.
     """
     tops = sorted({row["top"] for row in rows})
     seconds = previous_seconds(out / "rows.tsv")
     rows.sort(key=lambda row: -seconds.get(row_name(row), 0.0))
+    deadline = time.time() + args.budget if args.budget else None
     built = {}
     lock = threading.Lock()
     start = time.time()
+
+    def kept(top):
+        future = concurrent.futures.Future()
+        future.set_result((top, (out / top / "obj" / f"V{top}").is_file()))
+        return future
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as runner, \
             concurrent.futures.ThreadPoolExecutor(len(tops)) as builder:
-        if args.no_build:
-            builds = [concurrent.futures.Future() for _ in tops]
-            for top, future in zip(tops, builds):
-                future.set_result((top, (out / top / "obj" / f"V{top}").is_file()))
-        else:
-            builds = [builder.submit(build, top, out, args.verilator, args.build_flags,
-                                     args.cxx_opt, args.jobs, extra) for top in tops]
+        builds = []
+        for top in tops:
+            if args.no_build or (args.resume and reusable_build(top, out, args.verilator,
+                                                                args.build_flags, args.cxx_opt,
+                                                                extra)):
+                builds.append(kept(top))
+            else:
+                builds.append(builder.submit(timed_build, top, out, args.verilator,
+                                             args.build_flags, args.cxx_opt, args.jobs, extra))
         started = []
         for future in concurrent.futures.as_completed(builds):
             top, status = future.result()
@@ -145,10 +252,16 @@ def build_and_run(rows, out, args, extra=(), plusargs=()):
             print(f"build {top}: {'ok' if status else 'FAILED'} {time.time() - start:.0f} s",
                   flush=True)
             for row in rows:
-                if row["top"] == top and status:
-                    started.append(runner.submit(run_row, row, out, args.timeout, plusargs))
+                if row["top"] != top or not status:
+                    continue
+                if args.resume and reuse_row(row, out, outputs):
+                    continue
+                started.append(runner.submit(run_row, row, out, args.timeout, plusargs,
+                                             deadline))
         for future in concurrent.futures.as_completed(started):
             row = future.result()
+            if "result" not in row:
+                continue
             with lock:
                 print(f"{row['result']:10s} {row_name(row)} {row['seconds']:.0f} s", flush=True)
     with (out / "rows.tsv").open("w") as handle:
@@ -169,6 +282,10 @@ def add_arguments(parser):
     parser.add_argument("--build-flags", required=True)
     parser.add_argument("--cxx-opt", default="-O1")
     parser.add_argument("--no-build", action="store_true", help="reuse the last build")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep an unchanged build and the rows already run on it")
+    parser.add_argument("--budget", type=int, default=0,
+                        help="start no row after this many seconds (0: no limit)")
 
 
 def read_rows(lists):
@@ -189,9 +306,13 @@ def report(rows, built, out, results=None):
             row["result"] = "FAIL"
             row["reason"] = "no build"
             note = f" (no build, see {out / row['top'] / 'build.log'})"
+        elif "result" not in row:
+            row["result"] = "NOT-RUN"
+            row["reason"] = "left for a later run"
+            note = ""
         else:
             note = ""
-        failed += row["result"] in ("FAIL", "TIMEOUT")
+        failed += row["result"] in ("FAIL", "TIMEOUT", "NOT-RUN")
         passed += row["result"] in ("PASS", "XPASS")
         known += row["result"] == "KNOWN-FAIL"
         found = "; ".join(m[len("METRIC "):] for m in row.get("metrics", []))
