@@ -139,6 +139,7 @@ synth-run:
 # ----------------------------------------------------------------------------
 COV_DIR      = $(BUILD)/cov
 COV_TIMEOUT ?= 3600
+COV_BUDGET  ?= 0
 
 # Verilator itself runs at -O0, which changes no coverage point and saves a
 # minute per build. The C++ compiler runs at -O1, which runs the rows about
@@ -153,7 +154,8 @@ COV_CXX_OPT ?= -O1
 coverage-run:
 	$(call REQUIRE_TOOL,$(VERILATOR))
 	$(call REQUIRE_TOOL,verilator_coverage)
-	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST),--list $(l)) --build $(COV_DIR) --jobs $(JOBS) \
-	  --timeout $(COV_TIMEOUT) --verilator $(VERILATOR) --coverage-tool verilator_coverage \
+	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST) $(SEEDS_LIST),--list $(l)) --build $(COV_DIR) \
+	  --jobs $(JOBS) --timeout $(COV_TIMEOUT) --resume --budget $(COV_BUDGET) \
+	  --verilator $(VERILATOR) --coverage-tool verilator_coverage \
 	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --rtl-list $(RTL_F) \
 	  --results $(COV_DIR)/results.tsv
