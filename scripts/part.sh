@@ -16,9 +16,22 @@ note() {
   fi
 }
 
+# CPU seconds of every process below this one. The builtin runs in this
+# shell, outside any pipeline or substitution, to see its children.
+cpu_seconds() {
+  local record
+  record=$(mktemp)
+  times >"${record}"
+  cpu=$(awk 'NR == 2 {
+    split($1, usr, /[ms]/); split($2, sys, /[ms]/)
+    printf "%.0f", usr[1] * 60 + usr[2] + sys[1] * 60 + sys[2] }' "${record}")
+  rm -f "${record}"
+}
+
 note started ""
 start=${EPOCHSECONDS}
 "$@"
 status=$?
-note ended " after $((EPOCHSECONDS - start)) s exit ${status}"
+cpu_seconds
+note ended " after $((EPOCHSECONDS - start)) s exit ${status} cpu ${cpu} s"
 exit "${status}"
