@@ -60,8 +60,10 @@ FORMAL_JOBS ?= $(JOBS)
 export PART_LOG
 
 # Wall-clock limits of CI, which only stop a run that hangs. A limit counts
-# from the moment a job holds its slot, not from when it was queued.
-CHECK_LIMITS = FORMAL_TIMEOUT=1800 MUTANT_TIMEOUT=900 MUTANT_PROOF_TIMEOUT=1800
+# from the moment a job holds its slot, not from when it was queued. On two
+# cores under a load of 15 to 33 the longest proof took 209 s (115 s of CPU),
+# so a proof gets 900 s.
+CHECK_LIMITS = FORMAL_TIMEOUT=900 MUTANT_TIMEOUT=900 MUTANT_PROOF_TIMEOUT=1800
 
 CHECK_PARTS  = vtest regress mutants formal
 

@@ -19,10 +19,11 @@ import os
 import random
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
-POLL_SECONDS = 0.5
+POLL_SECONDS = 0.1
 FIRST_POLL_SECONDS = 0.05
 
 
@@ -41,17 +42,25 @@ def create(path, count):
         (path / f"slot.{number}").touch()
 
 
+def _alive(marker):
+    """False for the marker of a process that has ended; such a marker is removed."""
+    try:
+        os.kill(int(marker.name.split(".")[-2]), 0)
+        return True
+    except (ProcessLookupError, ValueError):
+        marker.unlink(missing_ok=True)
+        return False
+    except PermissionError:
+        return True
+
+
 def _waiting_first(path):
     """True while a runner with precedence waits for a slot."""
-    for marker in path.glob("first.*"):
-        try:
-            os.kill(int(marker.suffix[1:]), 0)
-            return True
-        except (ProcessLookupError, ValueError):
-            marker.unlink(missing_ok=True)
-        except PermissionError:
-            return True
-    return False
+    return any(_alive(marker) for marker in path.glob("first.*"))
+
+
+def _queue(path):
+    return sorted(marker.name for marker in path.glob("wait.*") if _alive(marker))
 
 
 def _try_take(path):
@@ -66,28 +75,32 @@ def _try_take(path):
 
 
 def take(count=1, first=False):
-    """Wait for one slot, then take up to count-1 more that are free.
+    """Wait for one slot, then take up to count-1 more that nobody waits for.
 
-    A runner with first set goes ahead of every other waiter. Returns the held
+    Waiters are served in the order they came, so that a runner that gives a
+    slot back and asks again at once does not keep it from the others. A
+    runner with first set goes ahead of all of them. Returns the held
     handles, or an empty list where no folder is set.
     """
     path = folder()
     if path is None or not path.is_dir():
         return []
-    marker = path / f"first.{os.getpid()}"
     if first:
-        marker.touch()
+        marker = path / f"first.{os.getpid()}.{threading.get_ident()}"
+    else:
+        marker = path / f"wait.{time.time_ns():020d}.{os.getpid()}.{threading.get_ident()}"
+    marker.touch()
     try:
         while True:
-            if first or not _waiting_first(path):
+            if first or (not _waiting_first(path) and _queue(path)[:1] == [marker.name]):
                 handle = _try_take(path)
                 if handle:
                     break
-            time.sleep(FIRST_POLL_SECONDS if first else POLL_SECONDS * (0.5 + random.random()))
+            time.sleep(FIRST_POLL_SECONDS if first else POLL_SECONDS)
     finally:
         marker.unlink(missing_ok=True)
     held = [handle]
-    while len(held) < count:
+    while len(held) < count and not _waiting_first(path) and not _queue(path):
         handle = _try_take(path)
         if handle is None:
             break
