@@ -370,8 +370,10 @@ regression test that now holds it.
      - A commit made while enabled repeats the usable-entry test, writes
        TABLE_ERR_INFO bit 5 and sets IRQ_STATUS.TABLE_ERR. The controller
        stays enabled at the safe grants and compute code 255 until a commit
-       restores the guard.
-     - ``guard_commit_no_usable_entry``
+       restores the guard. The log records the commit event and then a
+       table-error event with data 0x0020.
+     - ``guard_commit_no_usable_entry``,
+       ``guard_commit_no_usable_entry_event``
    * - D11
      - A DRAIN shortened by a commit while a command was unanswered was taken
        up at the command's abandonment, because the abandonment reloaded the
@@ -550,6 +552,27 @@ failing case before it was fixed, except where the row says otherwise.
      - The test enables the controller under settings that settle and then
        commits the random ones.
      - ``therm_random_1``, ``therm_random_2``, in both simulators.
+   * - Z5
+     - After a reset of one or two cycles with every unit busy, the bound
+       checkers reported ``a_stretch_bound``, ``a_req_holds_for_ack``,
+       ``a_pairs_at_pair_end`` and ``a_discards_at_pair_end`` on a correct
+       design. The attempt at the edge that releases reset still ran, and
+       looked ahead into the values the reset clears or back across the
+       reset. Reading the droop, sequencer, limiter, proxy, climber, log,
+       timebase and arbiter checkers found the same shape in further checks
+       that no run had shown.
+     - Low
+     - Look-ahead checks start only in a cycle with ``rst_n`` high, and
+       look-back checks need one edge out of reset (three for
+       ``a_est_answers_request``). The timebase checker takes its references
+       in the first cycle out of reset, and the sequencer checker's copy of
+       DRAIN is reset. The arbiter checker already counted its edges out of
+       reset and was left unchanged.
+     - ``reset_mid_traffic_1cyc``, ``_2cyc`` and ``_3cyc`` at three seeds
+       each in the simulator, and the first two seeds in Verilator. Each
+       resets with the climber mid-pair, the sequencer mid-transition, the
+       proxy mid-round and the log in its update window, and reads ID in
+       the first cycle after reset.
 
 6 Expectations changed with the price of a watt
 ===============================================
