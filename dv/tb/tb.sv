@@ -512,6 +512,7 @@ module tb;
   `include "tests_proxy.svh"
   `include "tests_climb.svh"
   `include "tests_climb_price.svh"
+  `include "tests_climb_review.svh"
   `include "tests_log.svh"
   `include "tests_gls.svh"
 
@@ -545,6 +546,9 @@ module tb;
     end
     if (!found) begin
       run_price_test(test_name, found);
+    end
+    if (!found) begin
+      run_review_test(test_name, found);
     end
     if (!found) begin
       run_log_test(test_name, found);

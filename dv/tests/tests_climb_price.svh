@@ -118,6 +118,7 @@ typedef struct {
   int     base [NUM_CLUSTERS];
   int     gp   [NUM_CLUSTERS];
   bit     ceiling_active;
+  bit     budget_cut;
   int     epoch;
   longint rail_commands;
   int     discards;
@@ -144,7 +145,8 @@ task automatic price_log_pair();
   apb_read_ok(ADDR_LAMBDA, data);
   pair.lambda = int'(data[15:0]);
   apb_read_ok(ADDR_CLIMB_PAIRS, data);
-  pair.entry = int'(data[CLB_PAIRS_ENTRY_LSB+:5]);
+  pair.entry      = int'(data[CLB_PAIRS_ENTRY_LSB+:5]);
+  pair.budget_cut = data[CLB_PAIRS_BUDGET_CUT];
   apb_read_ok(ADDR_CEILING, data);
   pair.ceiling_active = data[8];
   apb_read_ok(ADDR_PAIR_DISCARD, data);
@@ -652,14 +654,16 @@ endtask
 // ============================================================================
 // The poorer clusters are those whose optimum lies more than a step below the
 // top of the optimum's entry. Each must end within one step of its optimum
-// in each of the last four pairs.
-task automatic test_climb_r21_never_fits();
+// in each of the last four pairs. R25 runs the same check on its own case.
+task automatic test_climb_poorer(input string tag);
   clb_optimum_t optimum;
   int           top;
   int           misses;
   bit [7:0]     poorer;
+  string        scenario;
 
-  load_scenario("dv/tests/cases/climb_r21.scn");
+  scenario = {"dv/tests/cases/climb_", tag, ".scn"};
+  load_scenario(scenario);
   clb_read_optimum(optimum);
   if (!optimum.found) return;
   top    = clb_entry_top(price_optimum_entry(optimum));
@@ -667,7 +671,7 @@ task automatic test_climb_r21_never_fits();
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (optimum.fcode[c] < real'(top - CLB_DELTA)) poorer[c] = 1'b1;
   end
-  price_setup("dv/tests/cases/climb_r21.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
+  price_setup(scenario, MODE_CLIMB, PWR_SAFE_FCODE + 16);
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
 
   misses = 0;
@@ -682,12 +686,12 @@ task automatic test_climb_r21_never_fits();
       end
     end
   end
-  $display("METRIC climb_r21_poorer_misses %0d pair-clusters target 0", misses);
+  $display("METRIC climb_%s_poorer_misses %0d pair-clusters target 0", tag, misses);
   note($sformatf("poorer clusters %02h, optimum entry top %0d, last pair entry %0d", poorer, top,
                  price_log[$].entry));
   if (poorer == 0) error("the optimum has no poorer cluster");
-  price_judge("climb_r21", clb_last_pair_tput, optimum);
-  price_judge_window("climb_r21");
+  price_judge({"climb_", tag}, clb_last_pair_tput, optimum);
+  price_judge_window({"climb_", tag});
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
 
@@ -837,7 +841,7 @@ task automatic run_price_test(input string name, output bit found);
     "climb_r20_from_effic":     test_climb_r20_mode_change(MODE_EFFIC, "climb_r20_from_effic");
     "climb_r20_from_thermal":   test_climb_r20_mode_change(MODE_THERMAL, "climb_r20_from_thermal");
     "climb_r20_from_fixed":     test_climb_r20_mode_change(MODE_FIXED, "climb_r20_from_fixed");
-    "climb_r21_never_fits":     test_climb_r21_never_fits();
+    "climb_r21_never_fits":     test_climb_poorer("r21");
     "climb_r22_falling_knee":   price_falling_knee("climb_r22", "dv/tests/cases/climb_r22.scn", 1);
     "climb_r22_falling_knee_fast":
     price_falling_knee("climb_r22_fast", "dv/tests/cases/climb_r22_fast.scn", 2);
