@@ -228,7 +228,66 @@ that covers the finding.
        floor is lowered by δ only while ``(K − δ)·T_set ≥ K·T_now``
        (section 14.5.4 of the interface specification gives the bound on
        pairs).
-     - ``climb_r22_falling_knee``.
+     - ``climb_r22_falling_knee``, ``climb_r22_falling_knee_fast`` (two
+       codes a pair), ``climb_r22_falling_knee_steep`` (five codes a pair, a
+       known failure beyond the bound the specification gives).
+   * - R23
+     - Exchange scenario with R21's rule: every cluster, the poorer ones
+       included, sits parked at the entry top asking up at a low λ, so none
+       has a down verdict, the crossing stops asking and λ never rises past
+       the poorer clusters' ratio.
+     - High
+     - Not built. The architecture counts as poorer any cluster other than
+       the crossing's best member, members included, whose own G_T/G_P lies
+       below the crossing's gain per watt. A build of this rule with R25 and
+       R28 reached 97 % in the exchange scenario at three seeds and passed
+       ``climb_r21_never_fits``, but lowered ``climb_r20_from_thermal`` from
+       98.89 % to 91.54 %, so it is not in the design.
+     - ``climb_opt_exchange`` (passes without the rule),
+       ``climb_r21_never_fits`` (known failure).
+   * - R24
+     - λ relays after a 20 % cap cut, because the asks arrive as whole step
+       costs and the error alternates between one step's cost and the unused
+       headroom.
+     - High
+     - Not built. The architecture grows λ's shift by one on each sign change
+       of the error and lets it fall back while the sign repeats.
+     - ``climb_r19_cap_cut`` (known failure).
+   * - R25
+     - R21 with one entry-top cluster replaced by a memory-bound cluster at
+       its knee: its ratio counts it poorer, so λ climbs for power it can
+       never free.
+     - High
+     - Not built. Only clusters at or above κ whose ratio lies below the
+       crossing's gain per watt by more than the dead band count.
+     - ``climb_r25_knee_member`` (known failure).
+   * - R26
+     - One pair carries λ across its range: the unhalved asks of grown steps
+       meeting the cap, or the unused headroom after a 20 % cap raise, move λ
+       past every cluster's ratio at once.
+     - High
+     - Not built. Each pair's move of λ is limited to a programmed bound.
+     - ``climb_r26_grown_steps`` and ``climb_r26_cap_raise`` (known
+       failures). The raise row fails with no bound and passes with a bound
+       of 128.
+   * - R27
+     - After a settled relay the shift returns slowly, and a pair that leaves
+       every cluster out opens the response with a false sign change.
+     - Medium
+     - Not built. The shift returns to its programmed value on a commit, on
+       entering a climbing mode and when the error exceeds the largest single
+       ask, and a pair that keeps no cluster leaves λ unchanged.
+     - ``climb_r27_settled_steps`` (known failure).
+   * - R28
+     - With the current limit binding, the current term has no guard band
+       and a crossing's cost is charged in power against a current headroom,
+       so crossings that the current-limited optimum takes are refused.
+     - Medium
+     - Not built. The architecture subtracts the current guard band and
+       checks a crossing against the current limit at its target voltage.
+     - ``climb_r28_current_entry`` (passes without the rule: 98.09 %, the
+       current 4.79 % under its limit, the ceiling never active) and
+       ``climb_r18_current_limit``.
 
 2 Second review
 ===============

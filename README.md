@@ -136,7 +136,14 @@ make check
 ```
 
 It runs `make lint elab`, then the regression, the Verilator rows, the
-mutants and the proofs side by side.
+mutants and the proofs side by side. Every simulation, proof and C++ compile
+among them takes one of `JOBS` job slots (`scripts/jobslots.py`, `JOBS`
+defaults to the core count), so together they never run more jobs than there
+are cores, and the Verilator builds are served first because they head the
+longest path. `.ci/run` prints the core count and, at its end, the wall time,
+CPU time and machine load of each part (tools check, lint, elab, the
+simulator regression, each Verilator build, the Verilator rows with the
+coverage gate, the proofs and the mutants), also when it fails.
 
 `lint` runs Verilator `-Wall` and slang on the shipped build, with and without
 the bound checkers. `test` runs every row of `dv/regress.list` and
@@ -148,24 +155,31 @@ unit. `make vtest` fails when line or branch coverage of the RTL is below
 90 % after the exclusions of `dv/coverage_waivers.tsv` (each with its
 reason), or when a cover point of the bound checkers is unhit. Both runners
 judge rows by one definition, `scripts/verdict.py`. `+RANDSTATE` rows start
-from random flop values in both simulators. The climber's target rows run at
-three LFSR seeds (the shipped SEED and the rows with the suffixes `_seed2`
-and `_seed3`). `elab` checks the whole design for latches, combinational
-loops and undriven or multiply driven nets. `mutants` applies each row of
-`dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its test, or reruns its
-equivalence proof. `formal` runs the proofs listed in `formal/properties.list`.
+from random flop values in both simulators. The climber's target rows run in
+CI at the shipped LFSR seed. Their rows at the second and third seeds (the
+suffixes `_seed2` and `_seed3`: every `climb_opt_*` scenario, both
+energy-efficiency targets, `climb_r6_effic_knee` and `climb_r7_range`) are in
+`dv/seeds.list` and run by `make test-seeds`, outside CI. `elab` checks the
+whole design for latches, combinational loops and undriven or multiply driven
+nets. `mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of
+`rtl/` and runs its test, or reruns its equivalence proof. `formal` runs the
+proofs listed in `formal/properties.list`.
 
-Outside CI, `make synth` synthesizes and times the design at the slow corner
-and checks the enable census of the proxy, limiter and climber against the
-synthesized flops. `make pnr` synthesizes the block again for the layout
-flow, places and routes it whole for ASAP7 at both corners, prints the layout
-summary, proves the routed netlist equal to the RTL and runs the rows of
-`dv/gls/gls.list` on the routed netlist beside the RTL, and prints the
-hold-buffer count by path class. `make coverage` runs every row of the
-regression lists in Verilator and measures line, branch and cover-point
-coverage.
-`make optimum` regenerates the climber's optimum table with SciPy, and
-`make mutant-draw` and `make mutant-prune` add and prune mutant rows.
+Outside CI, `make synth` synthesizes and times the design at the slow corner,
+prints every unit's worst slack and checks the enable census of the proxy,
+limiter and climber against the synthesized flops. `SYNTH_SEED` changes the
+gate order of synthesis, which moves the worst slack by up to about 110 ps.
+`make pnr` synthesizes the block again for the layout flow, places and routes
+it whole for ASAP7 at both corners, proves the routed netlist equal to the
+RTL, runs the rows of `dv/gls/gls.list` (or `GLS_LIST`) on the routed netlist
+beside the RTL, and prints the layout summary with the slack of every corner,
+the verdicts, the step times and the hold-buffer count by path class. `make
+coverage` runs every row of the regression lists and `dv/seeds.list` in
+Verilator and measures line, branch and cover-point coverage. It resumes row
+by row on the same build and says how many rows its figure includes, marking
+a figure of fewer than all rows as partial. `make optimum` regenerates the
+climber's optimum table with SciPy, and `make mutant-draw` and `make
+mutant-prune` add and prune mutant rows.
 
 ## Measured results
 
