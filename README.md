@@ -192,8 +192,8 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 258 of 260 rows pass; the other 2 are the known failures `climb_r19_cap_cut` and `climb_r21_never_fits` | all pass | `make test` |
-| Regression rows in Verilator (`dv/vtest.list`), built with coverage | 73 of 73 rows pass: every droop and thermal row, the directed test of every cover point and short rows of every other unit | all pass | `make test` |
+| Regression in the simulator | 242 of 249 rows pass; the other 7 are the known failures `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r26_grown_steps`, `climb_r26_cap_raise` and `climb_r27_settled_steps` | all pass | `make test` |
+| Regression rows in Verilator (`dv/vtest.list`), built with coverage | 74 of 74 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.53 % under) | at most 2 % | `make test` |
@@ -214,7 +214,7 @@ requirements' figures.
 | Climb across the frequency range (`climb_r7_range`, three seeds) | 8 pairs at every seed | within 12 pairs | `make test`, `make test-seeds` |
 | Knee floor after a knee falling from code 120 to 100 without a phase flag (`climb_r22_falling_knee`) | every − half within δ above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
 | Knee floor after a knee falling two codes a pair (`climb_r22_falling_knee_fast`) | every − half at most 2 codes above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
-| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.70 %, proxy 97.02 %, climber 99.85 % | at least 90 % each | `make test` |
+| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.70 %, proxy 97.02 %, climber 99.81 % | at least 90 % each | `make test` |
 | Proxy error after calibration against measured compute power (`proxy_accuracy_steady`, `_step`) | 0.59 % steady, settled in 145 µs; 0.78 % stepping, settled in 149 µs | none given | `make test` |
 | Rail estimate answer after the climber's request (`proxy_rail_estimates`) | T + 372 cycles of the round, at most 563 cycles at 400 cycles per µs | none given | `make test` |
 | Compute load-line drop at the current limit (`r3_max_current`) | 70.5 mV against an 80 mV guard | within the guard | `make test` |
@@ -228,14 +228,14 @@ requirements' figures.
 | Routed setup and hold slack, same layout | setup WNS +552.5 ps at WC, hold WNS +17.6 ps at BC; setup +836.8 ps at BC, hold +49.8 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
 | Hold buffers inserted by the layout, same layout | 113: 16 flop to flop, 97 flop to RAM macro, none on a port path (1,535 on the earlier tree, 1,484 of them on `act_count`, with ports timed from a virtual clock) | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout | `smoke` (5 s) and `droop_hysteresis_boundary` (1,059 s) pass with no X on any output after reset and no difference from the RTL; `gls_safe_point` and `gls_climb_pairs` of `dv/gls/gls.list` were not run on this layout | every row passes | `make pnr GLS_LIST=...` |
+| Gate-level rows from unknown flop values, same layout | `smoke` (5 s) and `droop_hysteresis_boundary` (1,059 s) pass with no X on any output after reset and no difference from the RTL; `gls_safe_point` and `gls_climb_pairs` of `dv/gls/gls.list` were not run on this layout | every row passes | `make pnr` with `GLS_LIST` naming those two rows |
 | Power after route, flow's default activity, same layout | 19.20 mW at WC, 29.50 mW at BC | none given | `make pnr` |
-| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 98.5 % lines (1,159 of 1,177), 98.0 % branches (1,249 of 1,275), every cover point hit; from the rerun of the Verilator rows alone on this tree's build after the list was mended, 481 s on 8 jobs | 90 %, every cover point | `make test` |
-| Line, branch and cover-point coverage over every regression row | not completed on this tree (see known issues) | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 27 of 27 pass: 25 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service and ready in reset, and `pair_in_entry` and `pair_entry` for the climber's pair stage; `second_code` and `pair_start` are reach checks within depths 40 and 166. 1,527 s on 4 jobs inside the CI run | all pass | `make formal` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 98.5 % lines (1,180 of 1,198), 98.0 % branches (1,255 of 1,281), every cover point hit | 90 %, every cover point | `make test` |
+| Line, branch and cover-point coverage over every regression row | not run on this tree (see known issues) | 90 %, every cover point | `make coverage` |
+| Proofs (`formal/properties.list`) | 28 of 28 pass: 26 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, and `pair_in_entry` and `pair_entry` for the climber's pair stage; `second_code` and `pair_start` are reach checks within depths 40 and 166. 583 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 36 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 43; every unit has three rows or more except the RAM wrapper (two) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | 34 minutes on this tree (33:50), failing in the Verilator rows on three renamed tests; the list was mended and the Verilator rows rerun alone (rows above), the whole run was not repeated | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`), clean clone, empty HOME, on the tree before the climber's rebuild landed | passes in 124 minutes (12,622 CPU s) while other jobs kept the machine's load at 20 to 38 | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 24 min 9 s (9,479 s of user CPU) on this tree less the README's figures; one-minute load 5.4 to 13.5, with the two-core run below sharing the machine for the first 12 minutes | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | passes in 79 min 57 s (8,541 s of user CPU) on this tree less five top-level rows (`climb_r25_knee_member` to `climb_r28_current_entry`, about 2 minutes of CPU) and document changes; one-minute load 2.5 to 19.2 from other work on the other six cores | within 90 minutes | `.ci/run` |
 | RTL size | 15,418 lines in 68 files, plus 4,082 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -356,6 +356,13 @@ weakness found by a test, a review or by reasoning.
   `-O0`, because Verilator inlines every testbench task, and every one of the
   build's 432 files loads a 282 MB precompiled header. The build is the
   longest single job of CI.
+- In the top-level testbench the limiter model takes the climber's price
+  strobe, asks and headroom from the design, and the climber model takes λ
+  and the headroom from the design, so the λ loop is checked one unit at a
+  time. The asks are compared with the climber model only in the climber's
+  unit testbench.
+- The bound checkers each keep their own one-bit record of a cycle out of
+  reset (`past_valid`), the same six lines in several files.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
 - The RTL is about 15,400 lines, below the 16,000 to 20,000 the requirements
