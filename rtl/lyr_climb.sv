@@ -703,6 +703,7 @@ module lyr_climb
   assign climb.running           = run_q;
   assign climb.price_valid       = price_valid_q;
   assign climb.asks              = asks;
+  assign climb.ask_max           = asks;
   assign climb.room              = room;
 
   // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the

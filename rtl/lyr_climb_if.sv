@@ -24,16 +24,17 @@ interface lyr_climb_if;
   logic                      running;
   logic                      price_valid;
   logic   [     PWR_W+1:0]   asks;
+  logic   [     PWR_W+1:0]   ask_max;   // largest single ask of the pair end
   logic signed [PWR_W+2:0]   room;
 
   modport climb(
       output request, base, step, grad_t_filt, grad_p_filt,
       output sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,
       output pair_active, pair_count,
-      output running, price_valid, asks, room
+      output running, price_valid, asks, ask_max, room
   );
   modport arb(input request);
-  modport limit(input running, price_valid, asks, room);
+  modport limit(input running, price_valid, asks, ask_max, room);
   modport regs(
       input request, base, step, grad_t_filt, grad_p_filt,
       input sign_pattern, discard_mask, skip_mask, parked, budget_cut, half_delta, entry,
