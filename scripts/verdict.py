@@ -16,6 +16,9 @@ METRIC = re.compile(r"^METRIC .*$", re.M)
 FLAGS = ("xfail", "+RANDSTATE")
 ROW_FORM = "<tb_top> <test> <seed> [xfail] [+RANDSTATE]"
 
+# Design module of each testbench whose flops a +RANDSTATE row starts at random
+DESIGN_MODULES = {"tb": "lyr_pmc", "tb_dvfs": "lyr_dvfs", "tb_climb": "lyr_climb"}
+
 
 # ----------------------------------------------------------------------------
 # Lists
@@ -32,6 +35,8 @@ def parse_list(path):
             sys.exit(f"{path}:{number}: expected '{ROW_FORM}'")
         if not words[2].isdigit():
             sys.exit(f"{path}:{number}: seed '{words[2]}' is not a number")
+        if "+RANDSTATE" in flags and words[0] not in DESIGN_MODULES:
+            sys.exit(f"{path}:{number}: no design module is known for +RANDSTATE on {words[0]}")
         rows.append({"top": words[0], "test": words[1], "seed": words[2],
                      "xfail": "xfail" in flags, "randstate": "+RANDSTATE" in flags})
     return rows
@@ -60,6 +65,11 @@ def filelist_for(top):
         unit = top[3:]
         return f"dv/unit/{unit}/tb_{unit}.f"
     return None
+
+
+def design_module(top):
+    """Module under test of a testbench, the one +RANDSTATE starts at random."""
+    return DESIGN_MODULES.get(top)
 
 
 # ----------------------------------------------------------------------------
