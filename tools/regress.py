@@ -22,7 +22,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "scripts"))
 import jobslots  # noqa: E402
-from verdict import filelist_for, judge_log, listed_result, metrics, read_lists  # noqa: E402
+from verdict import (design_module, filelist_for, judge_log, listed_result, metrics,  # noqa: E402
+                     read_lists)
 
 
 def build_check(top, root, work):
@@ -47,7 +48,8 @@ def run_row(entry, root, work, timeout):
     lane.mkdir(parents=True)
     lanes = lane / "lanes"
     lanes.write_text(f"--seed {entry['seed']} +TEST={entry['test']}"
-                     + (f" --two-state=random:{entry['seed']} --two-state-module lyr_pmc"
+                     + (f" --two-state=random:{entry['seed']}"
+                        f" --two-state-module {design_module(top)}"
                         if entry["randstate"] else "") + "\n")
     batch_out = lane / "out"
     cmd = ["poppy", "batch", "--plain", "--lanes", str(lanes.resolve()),
