@@ -91,6 +91,11 @@ module lyr_plant_clkgen #(
     history.delete();
   endfunction
 
+  // No transfer under way and the acknowledge low
+  function automatic bit idle();
+    return (state == CLK_IDLE) && (freq_ack !== 1'b1);
+  endfunction
+
   initial begin
     freq_ack = 1'b0;
     f_ghz    = 0.0;

@@ -81,6 +81,11 @@ module lyr_plant_regulator #(
     history.delete();
   endfunction
 
+  // No command queued or slewing
+  function automatic bit idle();
+    return !busy && (pending.size() == 0);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Command intake and slew
   // --------------------------------------------------------------------------

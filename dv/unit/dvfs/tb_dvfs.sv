@@ -118,6 +118,8 @@ module tb_dvfs;
   bit clock_silent[NUM_CLUSTERS];
   int clock_errors[NUM_CLUSTERS];
   int clock_hops  [NUM_CLUSTERS];
+  bit clock_idle  [NUM_CLUSTERS];
+  event clocks_home;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     always @* begin
@@ -130,7 +132,10 @@ module tb_dvfs;
     always @(posedge clk) begin
       clock_errors[c] <= u_clkgen.error_count;
       clock_hops[c]   <= u_clkgen.hop_count;
+      clock_idle[c]   <= u_clkgen.idle();
     end
+
+    always @(clocks_home) u_clkgen.set_point(u_clkgen.start_vco_code, 0);
 
     lyr_plant_clkgen #(
         .CLUSTER(c)
@@ -474,9 +479,38 @@ module tb_dvfs;
     u_invariants.set_tables(compute, uncore);
   endfunction
 
+  function automatic bit plant_idle();
+    bit idle = u_reg_compute.idle() && u_reg_uncore.idle();
+    for (int c = 0; c < NUM_CLUSTERS; c++) idle &= clock_idle[c];
+    return idle;
+  endfunction
+
+  // From a random start state the sequencer can send the plant a regulator
+  // command or a clock request in the cycle before the first reset edge.
+  // Reset is held until the plant has finished it, and the plant is then put
+  // back at its start point, because the start-up takes every rail to be at
+  // code 0 and no cluster to be above the table top.
+  localparam int PLANT_IDLE_LIMIT = 200_000;
+
   task automatic reset_dut(input int cycles);
+    int waited = 0;
     rst_n <= 1'b0;
     wait_cycles(cycles);
+
+    while (!plant_idle() && waited < PLANT_IDLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!plant_idle()) error($sformatf("plant still busy %0d cycles into reset", waited));
+    if (waited > 0) begin
+      $display("%0t plant busy from before reset for %0d cycles, put back at its start point",
+               $time, waited);
+      u_reg_compute.set_volts(u_reg_compute.start_volts);
+      u_reg_uncore.set_volts(u_reg_uncore.start_volts);
+      -> clocks_home;
+      wait_cycles(cycles);
+    end
+
     seq.reset();
     rst_n <= 1'b1;
     @(posedge clk);
