@@ -184,17 +184,24 @@ module lyr_climb_level
     end
   end
 
-  // Slots 4 to 11: level cost
+  // Slots 4 to 11: level cost. The sum is cleared in slot 3, so that the
+  // slot decode does not sit in front of the adder's carry chain.
   logic [SUM_W-1:0] level_sum_q;
   logic             en_level_sum;
+  logic             level_sum_clear;
 
-  assign en_level_sum = level_on && (level_slot >= 4'd4) && (level_slot <= 4'd11);
+  assign en_level_sum    = level_on && (level_slot >= 4'd3) && (level_slot <= 4'd11);
+  assign level_sum_clear = level_slot == 4'd3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level_sum_q <= '0;
     end else if (en_level_sum) begin
-      level_sum_q <= ((level_slot == 4'd4) ? '0 : level_sum_q) + SUM_W'(product);
+      if (level_sum_clear) begin
+        level_sum_q <= '0;
+      end else begin
+        level_sum_q <= level_sum_q + SUM_W'(product);
+      end
     end
   end
 
