@@ -71,18 +71,22 @@ module lyr_dvfs_fmax
   // --------------------------------------------------------------------------
   // Stage 2: highest fitting entry
   // --------------------------------------------------------------------------
-  fcode_t select;
-  fcode_t fmax_q;
-  vcode_t code2_q;
-  vcode_t guard2_q;
-  logic   stage2_valid_q;
+  logic   [VF_ENTRIES-1:0] highest;
+  fcode_t                  select;
+  fcode_t                  fmax_q;
+  vcode_t                  code2_q;
+  vcode_t                  guard2_q;
+  logic                    stage2_valid_q;
 
+  // The highest fitting entry is decoded in parallel. A chain of 32 selects
+  // was synthesized as a chain of gates with the late table write at its head.
   always_comb begin
-    select = FIRST_IF_NONE ? vf[0].fcode : '0;
     for (int j = 0; j < VF_ENTRIES; j++) begin
-      if (fits_q[j]) begin
-        select = vf[j].fcode;
-      end
+      highest[j] = fits_q[j] && ((fits_q >> (j + 1)) == '0);
+    end
+    select = (FIRST_IF_NONE && (fits_q == '0)) ? vf[0].fcode : '0;
+    for (int j = 0; j < VF_ENTRIES; j++) begin
+      select = select | (highest[j] ? vf[j].fcode : '0);
     end
   end
 
