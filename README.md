@@ -171,7 +171,7 @@ proofs listed in `formal/properties.list`.
 Outside CI, `make synth` synthesizes and times the design at the slow corner,
 prints every unit's worst slack and checks the enable census of the proxy,
 limiter and climber against the synthesized flops. `SYNTH_SEED` changes the
-gate order of synthesis, which moves the worst slack by up to about 110 ps.
+gate order of synthesis, which moves the worst slack by up to about 200 ps.
 `make pnr` synthesizes the block again for the layout flow, places and routes
 it whole for ASAP7 at both corners, proves the routed netlist equal to the
 RTL, runs the rows of `dv/gls/gls.list` (or `GLS_LIST`) on the routed netlist
@@ -221,7 +221,7 @@ requirements' figures.
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 144.4 / 33.2 / 79.8 / 97.2 (the budget unit's level and crossing-gain sums; the shared multiplier at +157 or more), u_dvfs 271.6 / 57.3 / 169.2 / 251.9 (`penable` into the firmware maximum), u_limit 274.4 / 117.5 / 176.0 / 269.0, u_proxy 266.0 / 270.7 / 270.1 / 269.6, u_regs 365.7 / 190.6 / 357.7 / 332.7, u_timebase 374.7 / 392.6 / 344.8 / 361.2, u_log 432.1 / 450.8 / 301.3 / 411.8, u_therm 436.3 / 333.8 / 442.4 / 512.3, u_arb 474.1 / 423.1 / 487.5 / 554.7, u_telem 501.6 / 524.5 / 543.5 / 527.1, u_droop 934.5 / 914.3 / 920.0 / 929.0 (ps) | at least 0; +100 ps in u_climb | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 138.8 / 40.1 / 190.9 / 109.1 (the budget unit's crossing-gain sum `gain_sum_q` and entry-edge codes `over_q`, and at seed 0 the gradient unit's `f_hi_q`; the level sum at +419 or more), u_limit 269.3 / 189.3 / 219.6 / 172.4, u_dvfs 273.0 / 266.5 / 280.7 / 311.1 (the firmware maximum at +741 or more), u_proxy 274.6 / 269.6 / 274.4 / 253.6, u_regs 294.3 / 406.8 / 399.6 / 408.9, u_timebase 310.2 / 317.5 / 360.6 / 280.9, u_log 354.4 / 321.9 / 199.3 / 383.7, u_therm 435.0 / 359.6 / 498.1 / 558.9, u_telem 503.7 / 498.2 / 509.3 / 518.0, u_arb 522.5 / 482.6 / 349.7 / 387.3, u_droop 1055.8 / 922.3 / 937.9 / 1005.9 (ps) | at least 0; +100 ps in u_climb | `make synth` |
 | Flops per unit | u_climb 8543, u_regs 4946, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1445, u_therm 1233, u_arb 1206, u_limit 942, u_droop 525, u_telem 358, u_timebase 59 (27,508 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 16 and u_climb 81 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
 | Layout, whole block, ASAP7, 400 MHz, after route | die 48,829 µm², core 47,877 µm², utilization 47.2 %, 161,877 cells, 27,507 flops, 2 macros | none given | `make pnr` |
@@ -337,13 +337,13 @@ weakness found by a test, a review or by reasoning.
   relies on the budget driving zero outside its own slots and on its slots
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
-- Synthesis leaves `u_climb` under its 100 ps margin at three of four
-  `SYNTH_SEED` values (+33.2 ps at the worst, on the budget unit's level sum
-  `level_sum_q` and crossing-gain sum `gain_sum_q`, whose sign register
-  drives 37 loads ahead of a 28-bit carry chain), and `u_dvfs` reaches
-  +57.3 ps at one seed on the path from `penable` into the firmware maximum.
+- Synthesis leaves `u_climb` under its 100 ps margin at one of four
+  `SYNTH_SEED` values. At seed 1 the budget unit's crossing-gain sum
+  `gain_sum_q`, whose sign register drives 37 loads ahead of a 28-bit carry
+  chain, reaches +40.1 ps, and its entry-edge codes `over_q`, formed from the
+  needed entry through a table lookup in one cycle, reach +81.7 ps.
   Every unit meets the clock at every seed. Synthesized slack moves by up to
-  about 110 ps between seeds with no change of logic, so these paths are not
+  about 200 ps between seeds with no change of logic, so these paths are not
   closed with margin.
 - `gls_safe_point` and `gls_climb_pairs` were not run at gate level on
   this layout. At the gate level's speed a row with a commit takes over an
