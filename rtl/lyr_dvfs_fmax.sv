@@ -80,11 +80,13 @@ module lyr_dvfs_fmax
 
   // The highest fitting entry is decoded in parallel. A chain of 32 selects
   // was synthesized as a chain of gates with the late table write at its head.
+  // Entry 0 also stands for no fitting entry when FIRST_IF_NONE is set.
   always_comb begin
-    for (int j = 0; j < VF_ENTRIES; j++) begin
+    highest[0] = (fits_q[0] || FIRST_IF_NONE) && ((fits_q >> 1) == '0);
+    for (int j = 1; j < VF_ENTRIES; j++) begin
       highest[j] = fits_q[j] && ((fits_q >> (j + 1)) == '0);
     end
-    select = (FIRST_IF_NONE && (fits_q == '0)) ? vf[0].fcode : '0;
+    select = '0;
     for (int j = 0; j < VF_ENTRIES; j++) begin
       select = select | (highest[j] ? vf[j].fcode : '0);
     end
