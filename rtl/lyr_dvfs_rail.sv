@@ -66,7 +66,8 @@ module lyr_dvfs_rail
   logic                     in_safe_q;
   logic                     fault_q;
   logic                     cmd_q;
-  logic   [           15:0] product_q;
+  logic   [           11:0] part_low_q;
+  logic   [           11:0] part_high_q;
   logic                     tmo_load_q;
   tmo_t                     tmo_q;
   drain_t                   drain_q;
@@ -190,11 +191,12 @@ module lyr_dvfs_rail
   // --------------------------------------------------------------------------
   // Timeout
   // --------------------------------------------------------------------------
-  // The code distance is multiplied in the issue cycle and added to the base
-  // in the next, which delays the start of the count by one cycle. The
-  // product is read only after an issue and no new one comes while a command
-  // is open, so it is loaded whenever the rail could move. A lowering that
-  // waits for the clusters then keeps its check off this path.
+  // The code distance is multiplied by the two digits of TMO_CODE in the
+  // issue cycle, and the partial products are added to the base in the next,
+  // which delays the start of the count by one cycle. The products are read
+  // only after an issue and no new one comes while a command is open, so they
+  // are loaded whenever the rail could move. A lowering that waits for the
+  // clusters then keeps its check off this path.
   logic [VCODE_W-1:0] distance;
   logic               product_load;
 
@@ -203,15 +205,18 @@ module lyr_dvfs_rail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      product_q <= '0;
+      part_low_q  <= '0;
+      part_high_q <= '0;
     end else if (product_load) begin
-      product_q <= distance * tmo_code;
+      part_low_q  <= 12'(distance) * 12'(tmo_code[3:0]);
+      part_high_q <= 12'(distance) * 12'(tmo_code[7:4]);
     end
   end
 
   tmo_t tmo_load_value;
 
-  assign tmo_load_value = tmo_t'(tmo_base) + tmo_t'(product_q) + tmo_t'(1);
+  assign tmo_load_value = tmo_t'(tmo_base) + tmo_t'(part_low_q) + (tmo_t'(part_high_q) << 4) +
+                          tmo_t'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
