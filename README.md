@@ -221,8 +221,8 @@ requirements' figures.
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 138.8 / 40.1 / 190.9 / 109.1 (the budget unit's crossing-gain sum `gain_sum_q` and entry-edge codes `over_q`, and at seed 0 the gradient unit's `f_hi_q`; the level sum at +419 or more), u_limit 269.3 / 189.3 / 219.6 / 172.4, u_dvfs 273.0 / 266.5 / 280.7 / 311.1 (the firmware maximum at +741 or more), u_proxy 274.6 / 269.6 / 274.4 / 253.6, u_regs 294.3 / 406.8 / 399.6 / 408.9, u_timebase 310.2 / 317.5 / 360.6 / 280.9, u_log 354.4 / 321.9 / 199.3 / 383.7, u_therm 435.0 / 359.6 / 498.1 / 558.9, u_telem 503.7 / 498.2 / 509.3 / 518.0, u_arb 522.5 / 482.6 / 349.7 / 387.3, u_droop 1055.8 / 922.3 / 937.9 / 1005.9 (ps) | at least 0; +100 ps in u_climb | `make synth` |
-| Flops per unit | u_climb 8543, u_regs 4946, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1445, u_therm 1233, u_arb 1206, u_limit 942, u_droop 525, u_telem 358, u_timebase 59 (27,508 in all) | none given | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 121.7 / 94.4 / 106.6 / 118.9 (the budget unit's crossing-gain sum `gain_sum_q`, and at seed 0 the gradient unit's `f_hi_q`; the entry-edge codes `over_q` at +143.9 or more, the level sum at +406 or more), u_proxy 288.3 / 262.1 / 266.2 / 277.2, u_limit 229.2 / 189.6 / 138.8 / 292.4, u_dvfs 278.4 / 324.7 / 351.4 / 352.3 (the table lookups at +601 or more, the rail controllers at +459 or more), u_timebase 325.0 / 302.7 / 297.0 / 277.8, u_regs 337.3 / 336.5 / 161.9 / 316.2, u_log 391.4 / 404.6 / 232.5 / 141.4, u_arb 403.7 / 515.0 / 501.5 / 508.7, u_telem 501.9 / 516.6 / 551.7 / 532.0, u_therm 512.5 / 443.7 / 349.6 / 413.3, u_droop 1041.9 / 956.8 / 1020.4 / 936.6 (ps) | at least 0; +100 ps in u_climb | `make synth` |
+| Flops per unit | u_climb 8543, u_regs 4946, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 942, u_droop 525, u_telem 358, u_timebase 59 (27,524 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 16 and u_climb 81 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
 | Layout, whole block, ASAP7, 400 MHz, after route | die 48,829 µm², core 47,877 µm², utilization 47.2 %, 161,877 cells, 27,507 flops, 2 macros | none given | `make pnr` |
 | Routed setup and hold slack, same layout | setup WNS +552.5 ps at WC, hold WNS +17.6 ps at BC; setup +836.8 ps at BC, hold +49.8 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
@@ -338,13 +338,14 @@ weakness found by a test, a review or by reasoning.
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
 - Synthesis leaves `u_climb` under its 100 ps margin at one of four
-  `SYNTH_SEED` values. At seed 1 the budget unit's crossing-gain sum
-  `gain_sum_q`, whose sign register drives 37 loads ahead of a 28-bit carry
-  chain, reaches +40.1 ps, and its entry-edge codes `over_q`, formed from the
-  needed entry through a table lookup in one cycle, reach +81.7 ps.
-  Every unit meets the clock at every seed. Synthesized slack moves by up to
-  about 200 ps between seeds with no change of logic, so these paths are not
-  closed with margin.
+  `SYNTH_SEED` values (+94.4 ps at seed 1), on the budget unit's
+  crossing-gain sum `gain_sum_q`, whose sign register drives 37 loads ahead
+  of a 28-bit carry chain. The entry-edge codes `over_q`, formed from the
+  needed entry through a table lookup in one cycle, come next (+143.9 ps).
+  After unrelated edits in other units, the same two paths reached +40.1 ps
+  and +81.7 ps. Every unit meets the clock at every seed. Synthesized slack
+  moves by up to about 200 ps between seeds with no change of logic, so these
+  paths are not closed with margin.
 - `gls_safe_point` and `gls_climb_pairs` were not run at gate level on
   this layout. At the gate level's speed a row with a commit takes over an
   hour, because the first commit waits for the 100 µs epoch set at reset
