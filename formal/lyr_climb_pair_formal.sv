@@ -105,17 +105,25 @@ module lyr_climb_pair_formal
     assign fcode[i] = vf[i].fcode;
   end
 
+  // The facts below are proved on the climber by the tasks of
+  // lyr_climb.sby, in the slots and in the cycle after the pair start.
+  logic reads;
+
+  assign reads = post_q || check_q;
+
   // A legal table has non-decreasing codes, and the enable check refuses an
   // entry 0 below SAFE.FCODE, which is never 0. F_LO is then entry 0 itself.
   // Entry 0 under every entry follows from the order and is stated as well,
   // so that the solver needs no chain of compares for an unknown entry.
   always_comb begin
-    for (int i = 0; i + 1 < VF_ENTRIES; i++) begin
-      assume (fcode[i] <= fcode[i+1]);
-      assume (fcode[0] <= fcode[i+1]);
+    if (reads) begin
+      for (int i = 0; i + 1 < VF_ENTRIES; i++) begin
+        assume (fcode[i] <= fcode[i+1]);
+        assume (fcode[0] <= fcode[i+1]);
+      end
+      assume (fcode[0] != '0);
+      assume (f_lo == fcode[0]);
     end
-    assume (fcode[0] != '0);
-    assume (f_lo == fcode[0]);
   end
 
   // Usable entries are those whose guarded voltage code fits in 8 bits. With
@@ -132,8 +140,10 @@ module lyr_climb_pair_formal
 
   // Every cluster top lies under F_HI, and so under the table top
   always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      assume (top[c] <= fcode[top_entry]);
+    if (reads) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        assume (top[c] <= fcode[top_entry]);
+      end
     end
   end
 
@@ -310,7 +320,14 @@ module lyr_climb_pair_formal
   assign after_edges = after_slot(SLOT_NEW + 4);
   assign after_codes = after_slot(SLOT_NEW + 5);
 
-`ifndef COVER_PAIR_START
+`ifdef CHECK_PAIR_IN_ENTRY
+`define PAIR_HELPERS
+`endif
+`ifdef CHECK_PAIR_ENTRY
+`define PAIR_HELPERS
+`endif
+
+`ifdef PAIR_HELPERS
   h_count_range :
   assert property (@(posedge clk)
       !rst_n || !post_q || ((count_q != '0) && (count_q <= SLOT_W'(SLOT_LAST))));
@@ -377,6 +394,34 @@ module lyr_climb_pair_formal
 `ifdef CHECK_PAIR_ENTRY
   p_pair_entry :
   assert property (@(posedge clk) !rst_n || !check_q || (entry == pair_entry));
+`endif
+
+`ifdef CHECK_PAIR_STATE
+  // The pair state changes only at the edge after a pair start, a start or
+  // an abort, and the next codes only at the edge after their slot
+  logic                      rst_q;
+  logic                      en_pair_q;
+  logic                      en_codes_q;
+  fcode_t [NUM_CLUSTERS-1:0] base_q;
+  fcode_t [NUM_CLUSTERS-1:0] up_q;
+  fcode_t [NUM_CLUSTERS-1:0] down_q;
+  logic   [    VF_IDX_W-1:0] entry_q;
+
+  always_ff @(posedge clk) begin
+    rst_q      <= rst_n;
+    en_pair_q  <= last || start || abort;
+    en_codes_q <= post_q && (count_q == SLOT_W'(SLOT_NEW + 5));
+    base_q     <= base;
+    up_q       <= up_next;
+    down_q     <= down_next;
+    entry_q    <= entry;
+  end
+
+  p_pair_state :
+  assert property (@(posedge clk)
+      !rst_n || !rst_q ||
+      ((en_pair_q || ((base == base_q) && (entry == entry_q))) &&
+       (en_codes_q || ((up_next == up_q) && (down_next == down_q)))));
 `endif
 
 `ifdef COVER_PAIR_START
