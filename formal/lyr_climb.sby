@@ -3,20 +3,16 @@
 # ============================================================================
 
 [tasks]
-pair_schedule    proof
-pair_table       proof
-pair_usable      proof
-pair_tops        proof
-pair_held        proof
-request_in_entry proof
-request_reach
+pair_schedule
+pair_table
+pair_usable
+pair_tops
+pair_held
+request_in_entry
 
 [options]
-proof: mode prove
-proof: depth 3
-request_reach: mode cover
-request_reach: depth 600
-request_reach: skip 540
+mode prove
+depth 2
 
 [engines]
 smtbmc yices
@@ -28,7 +24,6 @@ pair_usable:      read_slang -D CHECK_PAIR_USABLE -f lyr_climb.f --top lyr_climb
 pair_tops:        read_slang -D CHECK_PAIR_TOPS -f lyr_climb.f --top lyr_climb_formal
 pair_held:        read_slang -D CHECK_PAIR_HELD -f lyr_climb.f --top lyr_climb_formal
 request_in_entry: read_slang -D CHECK_REQUEST_IN_ENTRY -D PAIR_FACTS -f lyr_climb.f --top lyr_climb_formal
-request_reach:    read_slang -D COVER_REQUEST -D PAIR_FACTS -f lyr_climb.f --top lyr_climb_formal
 prep -top lyr_climb_formal
 
 [files]

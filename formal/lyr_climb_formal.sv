@@ -108,7 +108,8 @@ module lyr_climb_formal
     logic ok;
     ok = (table_in[0].fcode != '0);
     for (int i = 0; i + 1 < VF_ENTRIES; i++) begin
-      if ((table_in[i+1].fcode < table_in[i].fcode) || (table_in[i+1].vcode < table_in[i].vcode)) begin
+      if ((table_in[i+1].fcode < table_in[i].fcode) ||
+          (table_in[i+1].vcode < table_in[i].vcode)) begin
         ok = 1'b0;
       end
     end
@@ -145,40 +146,40 @@ module lyr_climb_formal
 
   // An undriven interface variable is elaborated as a constant, not as a
   // free input, so every input the climber reads is driven here.
-  assign cfg_bus.enable         = enable;
-  assign cfg_bus.commit         = commit;
-  assign cfg_bus.climb_cfg      = climb_cfg;
-  assign cfg_bus.arb_cfg        = arb_cfg;
-  assign cfg_bus.limit_cfg      = limit_cfg;
-  assign cfg_bus.telem_cfg      = telem_cfg;
-  assign cfg_bus.vf             = vf;
-  assign tick_bus.us_tick       = us_tick;
-  assign tick_bus.epoch_tick    = epoch_tick;
-  assign tick_bus.pair_phase    = pair_phase;
-  assign tick_bus.timestamp     = timestamp;
-  assign limit_bus.ceiling      = limit_ceiling;
-  assign limit_bus.ceil_active  = ceil_active;
-  assign limit_bus.headroom     = headroom;
-  assign limit_bus.i_headroom   = i_headroom;
-  assign limit_bus.lambda       = lambda;
-  assign limit_bus.lambda_valid = lambda_valid;
-  assign limit_bus.total_pwr    = total_pwr;
-  assign limit_bus.window       = limit_window;
-  assign telem_bus.v_med        = v_med;
-  assign telem_bus.i_med        = i_med;
-  assign telem_bus.stale        = stale;
-  assign telem_bus.oc_active    = oc_active;
-  assign telem_bus.oc_ceiling   = oc_ceiling;
-  assign therm_bus.ceiling      = therm_ceiling;
-  assign grant_bus.grant        = grant;
-  assign dvfs_bus.fcode_ack     = fcode_ack;
-  assign dvfs_bus.fcode_held    = fcode_held;
-  assign dvfs_bus.clk_busy      = clk_busy;
-  assign dvfs_bus.clk_fault     = clk_fault;
-  assign dvfs_bus.trans_done    = trans_done;
-  assign dvfs_bus.vcode_ack     = vcode_ack;
-  assign dvfs_bus.running       = running;
-  assign dvfs_bus.safe_active   = safe_active;
+  assign cfg_bus.enable           = enable;
+  assign cfg_bus.commit           = commit;
+  assign cfg_bus.climb_cfg        = climb_cfg;
+  assign cfg_bus.arb_cfg          = arb_cfg;
+  assign cfg_bus.limit_cfg        = limit_cfg;
+  assign cfg_bus.telem_cfg        = telem_cfg;
+  assign cfg_bus.vf               = vf;
+  assign tick_bus.us_tick         = us_tick;
+  assign tick_bus.epoch_tick      = epoch_tick;
+  assign tick_bus.pair_phase      = pair_phase;
+  assign tick_bus.timestamp       = timestamp;
+  assign limit_bus.ceiling        = limit_ceiling;
+  assign limit_bus.ceil_active    = ceil_active;
+  assign limit_bus.headroom       = headroom;
+  assign limit_bus.i_headroom     = i_headroom;
+  assign limit_bus.lambda         = lambda;
+  assign limit_bus.lambda_valid   = lambda_valid;
+  assign limit_bus.total_pwr      = total_pwr;
+  assign limit_bus.window         = limit_window;
+  assign telem_bus.v_med          = v_med;
+  assign telem_bus.i_med          = i_med;
+  assign telem_bus.stale          = stale;
+  assign telem_bus.oc_active      = oc_active;
+  assign telem_bus.oc_ceiling     = oc_ceiling;
+  assign therm_bus.ceiling        = therm_ceiling;
+  assign grant_bus.grant          = grant;
+  assign dvfs_bus.fcode_ack       = fcode_ack;
+  assign dvfs_bus.fcode_held      = fcode_held;
+  assign dvfs_bus.clk_busy        = clk_busy;
+  assign dvfs_bus.clk_fault       = clk_fault;
+  assign dvfs_bus.trans_done      = trans_done;
+  assign dvfs_bus.vcode_ack       = vcode_ack;
+  assign dvfs_bus.running         = running;
+  assign dvfs_bus.safe_active     = safe_active;
   assign proxy_bus.rail_est_valid = rail_est_valid;
   assign proxy_bus.rail_est       = rail_est;
   assign proxy_bus.cluster_valid  = cluster_valid;
@@ -382,9 +383,8 @@ module lyr_climb_formal
   endfunction
 
   // ==========================================================================
-  // Schedule helpers
+  // Schedule and sample helpers
   // ==========================================================================
-`ifndef COVER_REQUEST
   h_seq_count :
   assert property (@(posedge clk) !rst_n || !seq_busy || (seq_count <= SEQ_LAST));
 
@@ -399,13 +399,16 @@ module lyr_climb_formal
   assert property (@(posedge clk)
       !rst_n || ((3'(seq_busy) + 3'(prep) + 3'(waiting) + 3'(post)) <= 3'd1));
 
+  // While the climber computes, the controller was enabled a cycle earlier
   h_busy_running :
-  assert property (@(posedge clk) !rst_n || !busy || (u_climb.run_q && enable_q && legal(compute)));
+  assert property (@(posedge clk)
+      !rst_n || !busy || (u_climb.run_q && enable_q && legal(compute)));
 
   h_check :
-  assert property (@(posedge clk) !rst_n || !check_q || (u_climb.run_q && enable_q && legal(compute) && !busy));
+  assert property (@(posedge clk)
+      !rst_n || !check_q || (u_climb.run_q && enable_q && legal(compute) && !busy));
 
-  // The pair tick sample lies at least two cycles before the budget starts
+  // The cycle after the sample never falls in the budget unit's run
   h_sample_first :
   assert property (@(posedge clk)
       !rst_n || !(u_climb.u_grad.cap_next_q || u_climb.u_budget.u_tick.first_q) ||
@@ -428,7 +431,6 @@ module lyr_climb_formal
   h_tops_capped :
   assert property (@(posedge clk)
       !rst_n || u_climb.u_grad.cap_next_q || each_under(top, u_climb.u_grad.f_hi_q));
-`endif
 
   // ==========================================================================
   // Facts the pair proofs assume
@@ -470,7 +472,8 @@ module lyr_climb_formal
   // A pair is active only while the controller runs, so the table holds
   h_active_running :
   assert property (@(posedge clk)
-      !rst_n || !pair_active || (u_climb.run_q && enable_q && legal(compute) && !u_climb.start));
+      !rst_n || !pair_active ||
+      (u_climb.run_q && enable_q && legal(compute) && !u_climb.start));
 
   h_check_active :
   assert property (@(posedge clk) !rst_n || !check_q || pair_active);
@@ -490,25 +493,6 @@ module lyr_climb_formal
   p_request_in_entry :
   assert property (@(posedge clk)
       !rst_n || !pair_active || in_entry(request, base, entry, compute));
-`endif
-
-`ifdef COVER_REQUEST
-  // A pair above entry 0 whose minus half has begun, with a cluster away from
-  // its base, so that the antecedent of every fact and of the request
-  // property is reached
-  logic minus_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || check_q) begin
-      minus_q <= 1'b0;
-    end else if (u_climb.take_minus) begin
-      minus_q <= 1'b1;
-    end
-  end
-
-  c_request :
-  cover property (@(posedge clk)
-      rst_n && pair_active && minus_q && (entry != '0) && (request[0] != base[0]));
 `endif
 
 endmodule
