@@ -1,10 +1,12 @@
 # ============================================================================
-# lyr_regs.sby : register file commit proof tasks
+# lyr_regs.sby : register file commit and table proof tasks
 # ============================================================================
 
 [tasks]
 commit_only
 commit_together
+table_legal
+table_held
 
 [options]
 mode prove
@@ -14,8 +16,10 @@ depth 2
 smtbmc yices
 
 [script]
-commit_only:     read_slang -D CHECK_COMMIT_ONLY -f lyr_regs.f --top lyr_regs_formal
-commit_together: read_slang -D CHECK_COMMIT_TOGETHER -f lyr_regs.f --top lyr_regs_formal
+commit_only:            read_slang -D CHECK_COMMIT_ONLY -f lyr_regs.f --top lyr_regs_formal
+commit_together:        read_slang -D CHECK_COMMIT_TOGETHER -f lyr_regs.f --top lyr_regs_formal
+table_legal:            read_slang -D CHECK_TABLE_LEGAL -D TABLE_RULES -f lyr_regs.f --top lyr_regs_formal
+table_held:             read_slang -D CHECK_TABLE_HELD -D TABLE_RULES -f lyr_regs.f --top lyr_regs_formal
 prep -top lyr_regs_formal
 setundef -undriven -anyseq
 

@@ -118,6 +118,68 @@ module lyr_regs_formal
   end
 `endif
 
+`ifdef TABLE_RULES
+  // ==========================================================================
+  // Compute table while enabled
+  // ==========================================================================
+  vf_table_t compute;
+  vf_table_t compute_q;
+  cfg_safe_t safe_q;
+  logic      enable_q;
+  logic      ordered;
+  logic      safe_ok;
+  logic      table_access;
+
+  assign compute = cfg_bus.vf[RAIL_COMPUTE];
+
+  always_ff @(posedge clk) begin
+    compute_q <= compute;
+    safe_q    <= cfg_bus.safe;
+    enable_q  <= cfg_bus.enable;
+  end
+
+  // Non-decreasing codes, and SAFE.FCODE not 0 and at most entry 0
+  always_comb begin
+    ordered = 1'b1;
+    for (int i = 0; i + 1 < VF_ENTRIES; i++) begin
+      if ((compute[i+1].fcode < compute[i].fcode) || (compute[i+1].vcode < compute[i].vcode)) begin
+        ordered = 1'b0;
+      end
+    end
+    safe_ok = (cfg_bus.safe.safe_fcode != '0) && (cfg_bus.safe.safe_fcode <= compute[0].fcode);
+  end
+
+  // A table write accepted at its setup cycle
+  assign table_access = u_regs.access_q && u_regs.write_q && !u_regs.err_q &&
+                        (u_regs.word_q[9:6] > REGION_ACTIVE);
+
+  h_enabled :
+  assert property (@(posedge clk) !rst_n || !u_regs.ctrl_en_q || (ordered && safe_ok));
+
+  h_pending :
+  assert property (@(posedge clk)
+      !rst_n || !u_regs.check_pending_q ||
+      (!u_regs.access_q && (u_regs.check_fail_q[TERR_COMPUTE] == !ordered) &&
+       (u_regs.check_fail_q[TERR_SAFE_FCODE] == !safe_ok)));
+
+  h_table_access :
+  assert property (@(posedge clk)
+      !rst_n || !table_access || (!u_regs.ctrl_en_q && !u_regs.check_pending_q));
+`endif
+
+`ifdef CHECK_TABLE_LEGAL
+  p_table_legal :
+  assert property (@(posedge clk)
+      !rst_n || !cfg_bus.enable || (ordered && (compute[0].fcode != '0)));
+`endif
+
+`ifdef CHECK_TABLE_HELD
+  p_table_held :
+  assert property (@(posedge clk)
+      !rst_n || !history_valid_q || ((compute == compute_q) && (cfg_bus.safe == safe_q)) ||
+      !enable_q);
+`endif
+
 `ifdef CHECK_COMMIT_TOGETHER
   p_commit_together :
   assert property (@(posedge clk)
