@@ -80,13 +80,13 @@ module lyr_climb_facts_sva
   // ==========================================================================
   // Register file rules the climber relies on
   // ==========================================================================
-  // Both are assumed by the climber proofs. The enable check and the refusal
-  // of table writes while enabled establish them.
+  // The climber proofs assume both, and table_legal and table_held prove them
+  // on the register file.
   a_table_legal :
   assert property (@(posedge clk) disable iff (!rst_n) enable |-> legal)
   else $error("compute table not legal while enabled");
 
-  a_table_written_disabled :
+  a_table_held :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(vf) |-> !$past(enable))
   else $error("compute table changed while enabled");
 
