@@ -80,6 +80,8 @@ module lyr_climb_facts_sva
   // ==========================================================================
   // Register file rules the climber relies on
   // ==========================================================================
+  // The checks that compare with the cycle before start one cycle after a
+  // reset, because a reset clears the tables and the pair state.
   // The climber proofs assume both, and table_legal and table_held prove them
   // on the register file.
   a_table_legal :
@@ -87,7 +89,8 @@ module lyr_climb_facts_sva
   else $error("compute table not legal while enabled");
 
   a_table_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(vf) |-> !$past(enable))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !$stable(vf) |-> !$past(enable))
   else $error("compute table changed while enabled");
 
   // ==========================================================================
@@ -111,7 +114,7 @@ module lyr_climb_facts_sva
 
   a_pair_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold |-> $stable(vf) && $stable(f_lo) && $stable(usable) && $stable(top_entry) &&
+    $past(rst_n) && hold |-> $stable(vf) && $stable(f_lo) && $stable(usable) && $stable(top_entry) &&
              $stable(held_top))
   else $error("pair inputs changed in slot %0d", slot);
 
@@ -120,12 +123,13 @@ module lyr_climb_facts_sva
   // ==========================================================================
   a_pair_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(last || start || stop) |=> $stable(base) && $stable(entry))
+    $past(rst_n) && !$past(last || start || stop) |-> $stable(base) && $stable(entry))
   else $error("pair base or entry changed outside a pair start");
 
   a_pair_codes_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(post_on && (slot == SLOT_CODES)) |=> $stable(up_next) && $stable(down_next))
+    $past(rst_n) && !$past(post_on && (slot == SLOT_CODES)) |->
+    $stable(up_next) && $stable(down_next))
   else $error("next pair codes changed outside their slot");
 
 endmodule
