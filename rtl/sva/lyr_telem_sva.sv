@@ -53,9 +53,11 @@ module lyr_telem_sva
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
   else $error("pwr_valid high for more than one cycle");
 
+  // A tick seen in a reset cycle starts no attempt, because the reset clears
+  // the sequence it would have started
   a_pwr_after_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (us_tick && (pwr_step == STEP_IDLE)) |-> ##TICK_TO_VALID pwr_valid)
+    (rst_n && us_tick && (pwr_step == STEP_IDLE)) |-> ##TICK_TO_VALID pwr_valid)
   else $error("pwr_valid missing %0d cycles after us_tick", TICK_TO_VALID);
 
   // Ticks are at least 20 cycles apart, so none finds the sequence busy
