@@ -2561,17 +2561,25 @@ are 0 when the estimates are absent.
 No crossing is tested at a computation that ends no pair (the first after
 a start). When ``e* > e``, the crossing set *X* holds the clusters with
 ``t_c(0) > F(e)``. A crossing opens every code of entry *e** to its members,
-so each member is credited with ``u_c = max(t_c(0), min(hi_c, F(e*)))``, and
-the gain is ``G_X = Σ y_c · (u_c − F(e))`` over *X*. The crossing is taken
-when the estimates are present and
+so each member is credited with ``u_c = max(t_c(0), min(hi_c, F(e*)))``. The
+gain and the predicted cost of the crossing, both summed over *X* and exact,
+are
+
+``G_X = Σ y_c · (u_c − F(e))`` (28-bit signed) and
+``C_X = D_R + Σ q_c · (u_c − F(e))`` (27 bits).
+
+The crossing passes its λ test when the estimates are present and
 
 - in cap-and-climb mode, ``G_X > T_R + D``,
 - in energy-efficiency mode, every cluster of *X* was kept and elastic in this
   pair.
 
-Otherwise it is refused: every cluster of *X* takes ``X_c = F(e)`` and is
-reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min and *h* none
-at the end of the computation.
+It is taken when it passes its λ test and, in cap-and-climb mode, could also
+fit (below). Otherwise it is refused: every cluster of *X* takes ``X_c =
+F(e)`` and is reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min
+and *h* none at the end of the computation. A crossing refused because it
+could not fit is treated exactly as one refused by its λ test, and it asks
+nothing (section 14.7.5).
 
 The credit matters where a poorer cluster must give up power for a crossing.
 Credited with only this pair's step, a crossing of δ codes into an entry of
@@ -2579,6 +2587,62 @@ Credited with only this pair's step, a crossing of δ codes into an entry of
 for the other: λ settled at the crossing's price, the poorer cluster sat in
 its dead band, and the exchange scenario stayed below 97 % at two of three
 LFSR seeds.
+
+Fit of a crossing up. The test is made in cap-and-climb mode for a crossing
+that passed its λ test, before the levels of section 14.7.2, and uses the
+values below.
+
+================  ==============================================================
+Quantity          Definition
+================  ==============================================================
+*b*               The best member, the member of *X* with the highest
+                  ``y_c / q_c``
+``C_min``         ``D_R + q_b · max(0, t_b(0) − b_b)``, the smallest cost of
+                  the crossing, 24 bits
+``n_X``           ``max(0, msb(G_X | C_X) − 15)``
+``G'``, ``C'``    ``G_X >> n_X`` and ``C_X >> n_X``, both below 2\ :sup:`16`
+*F*               ``Σ q_p · max(0, b_p − F_LO)`` over the poorer clusters *p*,
+                  26 bits
+================  ==============================================================
+
+The members are ranked in three classes, highest first: ``q_c = 0`` with
+``y_c > 0``, then ``q_c > 0``, then ``q_c = 0`` with ``y_c ≤ 0``. Within the
+middle class member *i* ranks above member *j* when ``y_i · q_j > y_j · q_i``
+(exact, signed). Members of equal rank, including any two of the first or of
+the last class, are tied, and a tie goes to the lower index. ``b_b`` is the
+base code with which the pair ran, so the product in ``C_min`` is the cost of
+the best member's own full step, before any crossing clamp.
+
+A cluster *p* other than *b*, a member of *X* or not, is *poorer* when all of
+the following hold:
+
+- it was kept in this pair (section 14.5.1), so its filtered gradients were
+  updated,
+- it was elastic in this pair (section 14.5.3),
+- ``G_P,p > 0``,
+- ``G_T,p · C' + D · C' < G' · G_P,p``, with ``G_T,p`` and ``G_P,p`` its new
+  filtered gradients and exact products.
+
+The last condition is the cap rule's step-down condition at ``λ = G_X /
+C_X``, the crossing's gain per budget unit, scaled to 16-bit operands as the
+energy-efficiency rule scales ``T_e`` and ``P_e`` (section 14.5.3). ``G_X`` is
+positive whenever the test is made, because ``T_R`` and *D* are not negative.
+On the unsigned multiplier ``G_T,p · C'`` is formed as ``|G_T,p| · C'`` and
+takes the sign of ``G_T,p``, while ``D · C'`` and ``G' · G_P,p`` have
+unsigned operands.
+
+The crossing could fit when ``H + F ≥ C_min``, exact and signed, with *H* the
+headroom of section 14.7.1 including the current term. It is then taken and
+goes on to the levels as before, where the budget can still cut it. Otherwise
+it is refused.
+
+A poorer cluster is counted whatever its own verdict, because at a λ below
+its ratio it asks up or sits parked beside the members, and only a rising λ
+turns it down. A cluster below κ is left out, because it already steps down
+toward its knee and λ cannot move it below the knee. So a refused crossing
+asks while λ could still free enough power for it, λ climbs until a poorer
+cluster has stepped down far enough or λ prices the crossing out, and a
+crossing that can never fit sends no cluster down for nothing.
 
 14.6.3 Crossing down
 ~~~~~~~~~~~~~~~~~~~~
@@ -2699,18 +2763,40 @@ where ``Q_0`` is the cost of level 0 (section 14.7.2, with the clamps of the
 crossing decisions) and ``D_X = D_R`` when a crossing up was taken in
 cap-and-climb mode, and 0 otherwise. An energy-efficiency crossing is decided
 by elasticity, not by λ, so it asks nothing. A refused crossing parks its
-members at ``F(e)``, so their codes above ``F(e)`` ask nothing. The headroom
-handed over is *H* of section 14.7.1, clamped to ±(2\ :sup:`20` − 1).
+members at ``F(e)``, so their codes above ``F(e)`` ask nothing, and this
+holds for a crossing refused because it could not fit (section 14.6.2) as for
+one refused by its λ test. A crossing that passed both tests keeps asking
+while the budget cuts it. The headroom handed over is *H* of section 14.7.1,
+clamped to ±(2\ :sup:`20` − 1).
 
-The table below gives the strobe.
+The largest single ask is
+
+``A_max = min(2^20 − 1, max(D_X, max over c of q_c · max(0, t_c(0) − b_c)))``,
+
+with every term taken as it enters ``Q_0``, after the crossing clamps. The
+limiter compares it with its error (section 9.3).
+
+The price strobe is raised only for a pair that measured something. A
+cluster counts when it was kept, so that it updated its filtered gradients:
+it was measured (no commit inside the pair, not left out, rail and sample
+conditions met) and not flagged by the phase test. A pair in which no cluster
+was kept, such as the pair that carries the commit of a cap change or one
+whose rail moved over a settle point, raises no strobe, and λ and its
+history hold. The asks, the largest ask and the headroom are still formed and
+shown on the interface.
+
+The table below gives the strobe and the values that go with it.
 
 =======================  ======================================================
 Signal                   Value
 =======================  ======================================================
 ``climb.price_valid``    High for one cycle *S* = *Z* + 1 after a computation
-                         that ended a pair. A computation abandoned by a stop,
-                         or one that ended no pair, raises no strobe.
-``climb.asks``           *A*, from *W* + 37 until the next computation sets it
+                         that ended a pair in which at least one cluster was
+                         kept. A computation abandoned by a stop, one that
+                         ended no pair, or one that kept no cluster raises no
+                         strobe.
+``climb.asks``           *A*, from *W* + 88 until the next computation sets it
+``climb.ask_max``        ``A_max``, 20 bits, with the same timing
 ``climb.room``           *H*, clamped, with the same timing
 ``climb.running``        High from cycle *R* + 1 to the cycle in which the
                          climber stops (section 14.1)
@@ -2732,8 +2818,8 @@ marks the reference invalid.
 -----------
 
 The computation follows a fixed schedule up to the estimate request, then
-waits for the estimates, and ends a fixed 160 cycles after *W*, in cycle ``Z
-= W + 160``. The table below gives the cycles relative to the pair tick *E*
+waits for the estimates, and ends a fixed 211 cycles after *W*, in cycle ``Z
+= W + 211``. The table below gives the cycles relative to the pair tick *E*
 and to *W*. A value written "at *t*" changes at the clock edge that ends cycle
 *t* and is seen from *t* + 1.
 
@@ -2750,7 +2836,9 @@ CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Estimate request                                     *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
-Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
+Crossing fit, clamps and parked members              at *W* + 72
+Asks, largest ask and room                           at *W* + 87
+Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 211
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
@@ -2760,15 +2848,47 @@ Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
 A read between *E* + 1 and *Z* can see some clusters' gradients updated and
-others not. The computation ends at the latest in *E* + 2600, and the epoch
+others not. The computation ends at the latest in *E* + 2651, and the epoch
 must be longer than that. With the proxy answering in the round after the
 request (section 13.7), *W* is *E* + 772 at 400 cycles per µs and the
-computation ends in *E* + 932. A pair tick that meets a computation still in
+computation ends in *E* + 983. A pair tick that meets a computation still in
 progress starts no new one.
 
 The multiplier has two stages. The partial products of the operands selected
 in cycle *t* are reduced to carry-save words at *t*, and their sum is written
 as the product at *t* + 1.
+
+After *W* the multiplier serves the products below, one a cycle. A cycle
+gives the one in which the operands are selected, and the product is seen two
+cycles later.
+
+=======================================================  ===========================
+Products                                                 Cycle
+=======================================================  ===========================
+Rail change, headroom and current terms                  *W* + 2 to *W* + 7
+Crossing gain ``|y_c| · (u_c − F(e))`` of cluster *c*    *W* + 8 + c
+Current room and δ check                                 *W* + 16, *W* + 17, *W* + 19
+Crossing cost ``q_c · (u_c − F(e))`` of cluster *c*      *W* + 20 + c
+Ranking, first round (members 0 and 1, 2 and 3, …)       *W* + 28 to *W* + 35
+Ranking, second round                                    *W* + 36 to *W* + 39
+``D · C'``                                               *W* + 40
+Ranking, final                                           *W* + 42 and *W* + 43
+``|G_T,p| · C'`` of cluster *p*                          *W* + 44 + 3p
+``G' · G_P,p`` of cluster *p*                            *W* + 45 + 3p
+``q_p · max(0, b_p − F_LO)`` of cluster *p*              *W* + 46 + 3p
+``q_b · max(0, t_b(0) − b_b)``                           *W* + 68
+Level *j*, cluster terms                                 *W* + 75 + 16j to
+                                                         *W* + 82 + 16j
+Level *j*, rail test                                     *W* + 87 + 16j and
+                                                         *W* + 88 + 16j
+=======================================================  ===========================
+
+The gain, the λ test and the headroom are complete at *W* + 22, the cost
+``C_X`` at *W* + 29, and *b* at *W* + 45. ``n_X``, ``G'`` and ``C'`` are
+formed at *W* + 30 and *W* + 31, the fit at *W* + 70 and *W* + 71, and the
+levels run from *W* + 73 to *W* + 202. A ranking match takes two products,
+``|y_i| · q_j`` and ``|y_j| · q_i``, and the sign of each *y* is applied to
+its product.
 
 14.9 Registers
 --------------
