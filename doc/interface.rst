@@ -2795,7 +2795,7 @@ Signal                   Value
                          kept. A computation abandoned by a stop, one that
                          ended no pair, or one that kept no cluster raises no
                          strobe.
-``climb.asks``           *A*, from *W* + 88 until the next computation sets it
+``climb.asks``           *A*, from *W* + 85 until the next computation sets it
 ``climb.ask_max``        ``A_max``, 20 bits, with the same timing
 ``climb.room``           *H*, clamped, with the same timing
 ``climb.running``        High from cycle *R* + 1 to the cycle in which the
@@ -2818,8 +2818,8 @@ marks the reference invalid.
 -----------
 
 The computation follows a fixed schedule up to the estimate request, then
-waits for the estimates, and ends a fixed 211 cycles after *W*, in cycle ``Z
-= W + 211``. The table below gives the cycles relative to the pair tick *E*
+waits for the estimates, and ends a fixed 208 cycles after *W*, in cycle ``Z
+= W + 208``. The table below gives the cycles relative to the pair tick *E*
 and to *W*. A value written "at *t*" changes at the clock edge that ends cycle
 *t* and is seen from *t* + 1.
 
@@ -2836,9 +2836,9 @@ CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Estimate request                                     *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
-Crossing fit, clamps and parked members              at *W* + 72
-Asks, largest ask and room                           at *W* + 87
-Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 211
+Crossing fit, clamps and parked members              at *W* + 69
+Asks, largest ask and room                           at *W* + 84
+Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 208
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
@@ -2848,10 +2848,10 @@ Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
 A read between *E* + 1 and *Z* can see some clusters' gradients updated and
-others not. The computation ends at the latest in *E* + 2651, and the epoch
+others not. The computation ends at the latest in *E* + 2648, and the epoch
 must be longer than that. With the proxy answering in the round after the
 request (section 13.7), *W* is *E* + 772 at 400 cycles per µs and the
-computation ends in *E* + 983. A pair tick that meets a computation still in
+computation ends in *E* + 980. A pair tick that meets a computation still in
 progress starts no new one.
 
 The multiplier has two stages. The partial products of the operands selected
@@ -2870,25 +2870,27 @@ Crossing gain ``|y_c| · (u_c − F(e))`` of cluster *c*    *W* + 8 + c
 Current room and δ check                                 *W* + 16, *W* + 17, *W* + 19
 Crossing cost ``q_c · (u_c − F(e))`` of cluster *c*      *W* + 20 + c
 Ranking, first round (members 0 and 1, 2 and 3, …)       *W* + 28 to *W* + 35
-Ranking, second round                                    *W* + 36 to *W* + 39
-``D · C'``                                               *W* + 40
-Ranking, final                                           *W* + 42 and *W* + 43
-``|G_T,p| · C'`` of cluster *p*                          *W* + 44 + 3p
-``G' · G_P,p`` of cluster *p*                            *W* + 45 + 3p
-``q_p · max(0, b_p − F_LO)`` of cluster *p*              *W* + 46 + 3p
-``q_b · max(0, t_b(0) − b_b)``                           *W* + 68
-Level *j*, cluster terms                                 *W* + 75 + 16j to
-                                                         *W* + 82 + 16j
-Level *j*, rail test                                     *W* + 87 + 16j and
-                                                         *W* + 88 + 16j
+Ranking, second round                                    *W* + 36, *W* + 37, *W* + 39,
+                                                         *W* + 40
+``D · C'``                                               *W* + 38
+Poorer test, ``|G_T,p| · C'`` then ``G' · G_P,p``, for   *W* + 41 to *W* + 43,
+*p* = 0 to 7 in turn                                     *W* + 46 to *W* + 58
+Ranking, final                                           *W* + 44 and *W* + 45
+``q_p · max(0, b_p − F_LO)`` of cluster *p*              *W* + 59 + p
+``q_b · max(0, t_b(0) − b_b)``                           *W* + 67
+Level *j*, cluster terms                                 *W* + 72 + 16j to
+                                                         *W* + 79 + 16j
+Level *j*, rail test                                     *W* + 84 + 16j and
+                                                         *W* + 85 + 16j
 =======================================================  ===========================
 
-The gain, the λ test and the headroom are complete at *W* + 22, the cost
-``C_X`` at *W* + 29, and *b* at *W* + 45. ``n_X``, ``G'`` and ``C'`` are
-formed at *W* + 30 and *W* + 31, the fit at *W* + 70 and *W* + 71, and the
-levels run from *W* + 73 to *W* + 202. A ranking match takes two products,
-``|y_i| · q_j`` and ``|y_j| · q_i``, and the sign of each *y* is applied to
-its product.
+The crossing gain is complete at *W* + 18, the λ tests at *W* + 20, the cost
+``C_X`` at *W* + 29 and *b* at *W* + 47. ``n_X`` is formed at *W* + 30 and
+``G'`` and ``C'`` at *W* + 31. The fit is decided at *W* + 69, with the
+headroom *H* as it stands at *W* + 60, and the levels run from *W* + 70 to
+*W* + 199. A ranking match takes two products, ``|y_j| · q_i`` and ``|y_i| ·
+q_j`` for the lower index *i* and the higher index *j*, and the sign of each
+*y* is applied to its product.
 
 14.9 Registers
 --------------
