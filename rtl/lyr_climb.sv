@@ -38,7 +38,8 @@ module lyr_climb
   localparam int unsigned REF_W     = WORK_SUM_W + 1;
   localparam int unsigned US_W      = 11;
   localparam int unsigned LFSR_W    = 16;
-  localparam logic [SLOT_W-1:0] SLOT_IRQ = SLOT_W'(159);
+  localparam logic [SLOT_W-1:0] SLOT_IRQ = SLOT_W'(207);
+  localparam int unsigned      SLOT_NEW = 200;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
   // verilog_format: on
 
@@ -423,7 +424,9 @@ module lyr_climb
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
   logic        [       PWR_W+1:0] asks;
+  logic        [       PWR_W+1:0] ask_max;
   logic signed [       PWR_W+2:0] room;
+  logic        [NUM_CLUSTERS-1:0] kept;
   logic                           any_rise;
   logic        [            19:0] spread_delta;
   fcode_t      [NUM_CLUSTERS-1:0] clamp;
@@ -471,8 +474,10 @@ module lyr_climb
       .move            (move),
       .cost            (cost),
       .gain            (gain),
+      .grad_t_filt     (grad_t_filt),
+      .grad_p_filt     (grad_p_filt),
       .elastic         (elastic),
-      .kept            (measured & ~flagged),
+      .kept            (kept),
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
@@ -501,6 +506,7 @@ module lyr_climb
       .chosen_sum      (chosen_sum),
       .headroom        (headroom),
       .asks            (asks),
+      .ask_max         (ask_max),
       .room            (room),
       .any_rise        (any_rise),
       .spread_delta    (spread_delta),
@@ -512,10 +518,13 @@ module lyr_climb
       .delta_code      (delta_code)
   );
 
+  assign kept = measured & ~flagged;
+
   lyr_climb_pair #(
-      .SLOT_W(SLOT_W),
-      .SUM_W (SUM_W),
-      .HEAD_W(HEAD_W)
+      .SLOT_W  (SLOT_W),
+      .SLOT_NEW(SLOT_NEW),
+      .SUM_W   (SUM_W),
+      .HEAD_W  (HEAD_W)
   ) u_pair (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -553,16 +562,19 @@ module lyr_climb
   // ==========================================================================
   // Price strobe to the limiter
   // ==========================================================================
+  // A pair that kept no cluster has nothing to price, so λ holds
   logic price_valid_q;
+  logic price_due;
   logic en_price_valid;
 
-  assign en_price_valid = (last && pair_valid) || price_valid_q;
+  assign price_due      = last && pair_valid && (kept != '0);
+  assign en_price_valid = price_due || price_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       price_valid_q <= 1'b0;
     end else if (en_price_valid) begin
-      price_valid_q <= last && pair_valid;
+      price_valid_q <= price_due;
     end
   end
 
@@ -703,7 +715,7 @@ module lyr_climb
   assign climb.running           = run_q;
   assign climb.price_valid       = price_valid_q;
   assign climb.asks              = asks;
-  assign climb.ask_max           = asks;
+  assign climb.ask_max           = ask_max;
   assign climb.room              = room;
 
   // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the

@@ -44,6 +44,8 @@ module lyr_climb_budget
     input move_t   [NUM_CLUSTERS-1:0] move,
     input cost_t   [NUM_CLUSTERS-1:0] cost,
     input grad_t   [NUM_CLUSTERS-1:0] gain,
+    input grad_t   [NUM_CLUSTERS-1:0] grad_t_filt,
+    input grad_t   [NUM_CLUSTERS-1:0] grad_p_filt,
     input logic    [NUM_CLUSTERS-1:0] elastic,
     input logic    [NUM_CLUSTERS-1:0] kept,
     input lambda_t                    lambda,
@@ -84,6 +86,7 @@ module lyr_climb_budget
     output logic        [       SUM_W-1:0] chosen_sum,
     output logic signed [      HEAD_W-1:0] headroom,
     output logic        [       PWR_W+1:0] asks,
+    output logic        [       PWR_W+1:0] ask_max,
     output logic signed [       PWR_W+2:0] room,
     output logic                           any_rise,
     output logic        [            19:0] spread_delta,
@@ -104,8 +107,8 @@ module lyr_climb_budget
   localparam int unsigned PREP_W     = 3;
   localparam int unsigned LEVELS     = 8;
   localparam int unsigned LEVEL_SPAN = 16;
-  localparam int unsigned LEVEL_BASE = 22;
-  localparam logic [POST_W-1:0] POST_LAST   = POST_W'(160);
+  localparam int unsigned LEVEL_BASE = 70;
+  localparam logic [POST_W-1:0] POST_LAST   = POST_W'(LEVEL_BASE + LEVELS * LEVEL_SPAN + 10);
   localparam logic [WAIT_W-1:0] WAIT_LAST   = '1;
   // verilog_format: on
 
@@ -116,11 +119,6 @@ module lyr_climb_budget
   logic                               en_prep;
   logic                               en_wait;
   logic                               en_post;
-  logic                               en_est;
-  logic                               en_target0;
-  logic                               en_top0;
-  logic                               en_cand;
-  logic                               en_members;
 
   // ==========================================================================
   // Values of the pair tick
@@ -154,7 +152,7 @@ module lyr_climb_budget
 
 
   // ==========================================================================
-  // Schedule: five set-up cycles, the wait for the estimates, then 160 slots
+  // Schedule: five set-up cycles, the wait for the estimates, then 208 slots
   // ==========================================================================
   logic              prep_q;
   logic [PREP_W-1:0] prep_count_q;
@@ -232,142 +230,6 @@ module lyr_climb_budget
   assign entry_vcode = vf[entry_q].vcode;
 
   // ==========================================================================
-  // Set-up: full-step targets, the entry they need, the estimate request
-  // ==========================================================================
-  fcode_t [NUM_CLUSTERS-1:0] target0_q;
-  fcode_t                    top0_q;
-  logic   [    VF_IDX_W-1:0] need_q;
-  logic                      cand_up_q;
-  logic                      cand_down_q;
-  logic   [NUM_CLUSTERS-1:0] member_q;
-  fcode_t [NUM_CLUSTERS-1:0] over_q;
-  logic                      est_req_q;
-  vcode_t [             1:0] est_vcode_q;
-  fcode_t                    top0;
-
-  assign en_target0 = at_prep(prep_q, prep_count_q, 0);
-  assign en_top0    = at_prep(prep_q, prep_count_q, 1);
-  assign en_cand    = at_prep(prep_q, prep_count_q, 2);
-  assign en_members = at_prep(prep_q, prep_count_q, 3);
-  assign en_est     = en_members || est_req_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      target0_q <= '0;
-    end else if (en_target0) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        target0_q[c] <= target(base_q[c], move[c], 4'd0, top[c], FCODE_MAX, f_lo);
-      end
-    end
-  end
-
-  fcode_t target0_max;
-
-  assign target0_max = max_of_eight(target0_q);
-  assign top0        = (target0_max > held_top_q) ? target0_max : held_top_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      top0_q <= '0;
-    end else if (en_top0) begin
-      top0_q <= top0;
-    end
-  end
-
-  // Entry of the full step and the second estimate code
-  logic [VF_IDX_W-1:0] need_now;
-  logic [VF_IDX_W-1:0] second_entry;
-
-  assign need_now     = entry_of(top0_q, usable_q, top_entry_q, vf);
-  assign second_entry = (need_q > entry_q) ? need_q : entry_zero ? '0 : entry_q - VF_IDX_W'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      need_q <= '0;
-    end else if (en_cand) begin
-      need_q <= need_now;
-    end
-  end
-
-  // The request follows the entry search by a cycle, and the proxy takes the
-  // codes in the cycle of the pulse
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      est_vcode_q <= '0;
-      est_req_q   <= 1'b0;
-    end else if (en_est) begin
-      if (en_members) begin
-        est_vcode_q[0] <= guarded(entry_vcode, guard_q);
-        est_vcode_q[1] <= guarded(vf[second_entry].vcode, guard_q);
-      end
-      est_req_q <= en_members && !abort;
-    end
-  end
-
-  assign est_req   = est_req_q;
-  assign est_vcode = est_vcode_q;
-
-  // Crossing candidates and the codes each member moves past the entry edge
-  fcode_t edge_code;
-  logic   up_now;
-
-  assign up_now    = need_q > entry_q;
-  assign edge_code = up_now ? entry_top : entry_below;
-
-  logic [7:0] need_rise_v;
-
-  // A crossing up opens every code of the entry it needs to its members, so
-  // each is credited up to that entry's top or its own, whichever is lower.
-  // Crediting only this pair's step priced a crossing below a poorer
-  // cluster's own ratio, and the two waited on each other.
-  fcode_t [NUM_CLUSTERS-1:0] gained;
-  fcode_t                    need_top;
-
-  assign need_top = vf[need_q].fcode;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      gained[c] = target0_q[c];
-      if (up_now) begin
-        gained[c] = (top[c] < need_top) ? top[c] : need_top;
-        if (gained[c] < target0_q[c]) begin
-          gained[c] = target0_q[c];
-        end
-      end
-    end
-  end
-
-  // Own down verdicts of this pair. A crossing down moves the top entry only
-  // when every cluster in it steps down by its own rule, because the rail
-  // saving alone is priced below λ's settling point and would cycle the rail.
-  logic [NUM_CLUSTERS-1:0] going_down;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      going_down[c] = kept[c] && move[c][CLIMB_MOVE_W-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cand_up_q   <= 1'b0;
-      cand_down_q <= 1'b0;
-      member_q    <= '0;
-      over_q      <= '0;
-      need_rise_v <= '0;
-    end else if (en_members) begin
-      need_rise_v <= vf[need_q].vcode - entry_vcode;
-      cand_up_q <= pair_valid && up_now;
-      cand_down_q <= pair_valid && !effic && (need_q == entry_q) && !entry_zero &&
-                     (held_top_q <= entry_below);
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        member_q[c] <= target0_q[c] > edge_code;
-        over_q[c]   <= (target0_q[c] > edge_code) ? gained[c] - edge_code : '0;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Headroom, rail weight and current term
   // ==========================================================================
   logic                present_q;
@@ -424,109 +286,70 @@ module lyr_climb_budget
 
 
   // ==========================================================================
-  // Crossing gain: slots 8 to 15 select, 10 to 17 add
+  // Crossings up and down and the fit of a crossing up
   // ==========================================================================
-  // The sign of each term travels with its product through the multiplier,
-  // and a term is added with a carry in, so one adder serves both signs
-  gsum_t                     gain_sum_q;
-  logic  [              1:0] gain_sign_q;
-  logic  [              1:0] gain_head_q;
-  logic                      en_gain_sum;
-  logic                      en_gain_sign;
-  logic  [CLUSTER_IDX_W-1:0] gain_cluster;
-  logic                      gain_sel;
-  logic                      gain_add;
-  gsum_t                     gain_term;
-
-  assign gain_sel     = post_q && (post_count_q >= 8'd8) && (post_count_q <= 8'd15);
-  assign gain_add     = post_q && (post_count_q >= 8'd10) && (post_count_q <= 8'd17);
-  assign gain_cluster = CLUSTER_IDX_W'(post_count_q - 8'd8);
-  assign en_gain_sign = gain_sel || gain_add;
-  assign en_gain_sum  = gain_add;
-  assign gain_term    = gsum_t'(product) ^ {SUM_W{gain_sign_q[1]}};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_sign_q <= '0;
-      gain_head_q <= '0;
-    end else if (en_gain_sign) begin
-      gain_sign_q <= {gain_sign_q[0], gain[gain_cluster][GRAD_W-1]};
-      gain_head_q <= {gain_head_q[0], (post_count_q == 8'd8)};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_sum_q <= '0;
-    end else if (en_gain_sum) begin
-      gain_sum_q <= (gain_head_q[1] ? '0 : gain_sum_q) + gain_term + gsum_t'(gain_sign_q[1]);
-    end
-  end
-
-  // ==========================================================================
-  // Crossing decisions: slots 18 to 20
-  // ==========================================================================
-  logic                           gain_wins_q;
-  logic signed [         SUM_W:0] loss_band_q;
+  logic                           cross_mul_en;
+  logic        [     MUL_W-1:0]   cross_mul_x;
+  logic        [     MUL_W-1:0]   cross_mul_y;
   logic                           take_up_q;
-  logic                           take_down_q;
   fcode_t      [NUM_CLUSTERS-1:0] clamp_q;
   logic        [NUM_CLUSTERS-1:0] parked_now_q;
-  logic                           all_elastic;
-  logic                           en_compare;
-  logic                           en_decide;
-  logic                           en_clamp;
+  logic        [             7:0] need_rise_v;
 
-  assign all_elastic = ((member_q & ~elastic) == '0);
-  assign en_compare  = at_post(post_q, post_count_q, 18);
-  assign en_decide   = at_post(post_q, post_count_q, 19);
-  assign en_clamp    = at_post(post_q, post_count_q, 20);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_wins_q <= 1'b0;
-      loss_band_q <= '0;
-    end else if (en_compare) begin
-      gain_wins_q <= $signed(
-          {{(PSUM_W + 2 - SUM_W) {gain_sum_q[SUM_W-1]}}, gain_sum_q}
-      ) > $signed(
-          {1'b0, weight_band_q}
-      );
-      loss_band_q <= (SUM_W + 1)'(gain_sum_q) + (SUM_W + 1)'({1'b0, cfg_dead_band});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      take_up_q   <= 1'b0;
-      take_down_q <= 1'b0;
-    end else if (en_decide) begin
-      take_up_q <= cand_up_q && present_q && (effic ? all_elastic : gain_wins_q);
-      take_down_q <= cand_down_q && present_q && ((member_q & ~going_down) == '0) && ($signed(
-          {1'b0, rail_weight_q}
-      ) > $signed(
-          {{(PSUM_W - SUM_W) {loss_band_q[SUM_W]}}, loss_band_q}
-      ));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clamp_q      <= '0;
-      parked_now_q <= '0;
-    end else if (en_clamp) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (member_q[c] && cand_up_q && !take_up_q) begin
-          clamp_q[c] <= entry_top;
-        end else if (member_q[c] && take_down_q) begin
-          clamp_q[c] <= entry_below;
-        end else begin
-          clamp_q[c] <= FCODE_MAX;
-        end
-      end
-      parked_now_q <= (cand_up_q && !take_up_q) ? member_q : '0;
-    end
-  end
+  lyr_climb_cross #(
+      .MUL_W (MUL_W),
+      .PROD_W(PROD_W),
+      .PSUM_W(PSUM_W),
+      .SLOT_W(SLOT_W),
+      .SUM_W (SUM_W),
+      .HEAD_W(HEAD_W)
+  ) u_cross (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .pair_valid   (pair_valid),
+      .prep_on      (prep_q),
+      .prep_count   (prep_count_q),
+      .post_on      (post_q),
+      .slot         (post_count_q),
+      .effic        (effic),
+      .cfg_dead_band(cfg_dead_band),
+      .vf           (vf),
+      .guard        (guard_q),
+      .f_lo         (f_lo),
+      .top          (top),
+      .held_top     (held_top_q),
+      .usable       (usable_q),
+      .top_entry    (top_entry_q),
+      .base         (base_q),
+      .entry        (entry_q),
+      .entry_top    (entry_top),
+      .entry_below  (entry_below),
+      .entry_vcode  (entry_vcode),
+      .entry_zero   (entry_zero),
+      .move         (move),
+      .cost         (cost),
+      .gain         (gain),
+      .grad_t_filt  (grad_t_filt),
+      .grad_p_filt  (grad_p_filt),
+      .elastic      (elastic),
+      .kept         (kept),
+      .present      (present_q),
+      .rail_cost    (rail_cost_q),
+      .rail_weight  (rail_weight_q),
+      .weight_band  (weight_band_q),
+      .headroom     (headroom_q),
+      .est_req      (est_req),
+      .est_vcode    (est_vcode),
+      .mul_en       (cross_mul_en),
+      .mul_x        (cross_mul_x),
+      .mul_y        (cross_mul_y),
+      .product      (product),
+      .take_up      (take_up_q),
+      .parked_now   (parked_now_q),
+      .clamp        (clamp_q),
+      .need_rise_v  (need_rise_v)
+  );
 
   // ==========================================================================
   // Levels of the step budget
@@ -580,30 +403,53 @@ module lyr_climb_budget
   );
 
   // ==========================================================================
-  // Asks and headroom for λ: slot 36
+  // Asks and headroom for λ: slot 84
   // ==========================================================================
   // The asks are the full step's cost, with a crossing's rail change when it
-  // passed its λ test. An energy-efficiency crossing is taken without one, so
-  // it asks nothing.
+  // passed its λ test and could fit. An energy-efficiency crossing is taken
+  // without one, so it asks nothing.
   localparam int unsigned ASK_W  = PWR_W + 2;
   localparam int unsigned ROOM_W = PWR_W + 3;
-  localparam logic [SLOT_W-1:0] SLOT_PRICE = SLOT_W'(LEVEL_BASE + 14);
+  localparam int unsigned MAX_W  = 24;
+  localparam logic [SLOT_W-1:0] SLOT_PRICE     = SLOT_W'(LEVEL_BASE + 14);
+  localparam logic [SLOT_W-1:0] SLOT_TERM_LOW  = SLOT_W'(LEVEL_BASE + 4);
+  localparam logic [SLOT_W-1:0] SLOT_TERM_HIGH = SLOT_W'(LEVEL_BASE + 11);
 
-  logic [       SUM_W:0] asks_sum;
-  logic [      ASK_W-1:0] price_asks_q;
-  logic signed [ROOM_W-1:0] price_room_q;
-  logic                  en_price;
+  logic        [    SUM_W:0] asks_sum;
+  logic        [  ASK_W-1:0] price_asks_q;
+  logic        [  ASK_W-1:0] price_ask_max_q;
+  logic signed [ ROOM_W-1:0] price_room_q;
+  logic        [  MAX_W-1:0] ask_top_q;
+  logic        [  MAX_W-1:0] ask_start;
+  logic        [       15:0] rail_ask;
+  logic                      en_price;
+  logic                      en_ask_top;
 
-  assign en_price = at_post(post_q, post_count_q, SLOT_PRICE);
-  assign asks_sum = {1'b0, full_sum_q} +
-                    (SUM_W + 1)'((take_up_q && !effic) ? rail_cost_q : 16'd0);
+  assign rail_ask   = (take_up_q && !effic) ? rail_cost_q : 16'd0;
+  assign en_price   = at_post(post_q, post_count_q, SLOT_PRICE);
+  assign asks_sum   = {1'b0, full_sum_q} + (SUM_W + 1)'(rail_ask);
+
+  // Largest single ask: the level-0 cost of each cluster as the level unit's
+  // products pass, against the crossing's rail change
+  assign en_ask_top = post_q && (post_count_q >= SLOT_TERM_LOW) && (post_count_q <= SLOT_TERM_HIGH);
+  assign ask_start  = (post_count_q == SLOT_TERM_LOW) ? MAX_W'(rail_ask) : ask_top_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      price_asks_q <= '0;
-      price_room_q <= '0;
+      ask_top_q <= '0;
+    end else if (en_ask_top) begin
+      ask_top_q <= (MAX_W'(product) > ask_start) ? MAX_W'(product) : ask_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      price_asks_q    <= '0;
+      price_ask_max_q <= '0;
+      price_room_q    <= '0;
     end else if (en_price) begin
-      price_asks_q <= (asks_sum > (SUM_W + 1)'({ASK_W{1'b1}})) ? '1 : asks_sum[ASK_W-1:0];
+      price_asks_q    <= (asks_sum > (SUM_W + 1)'({ASK_W{1'b1}})) ? '1 : asks_sum[ASK_W-1:0];
+      price_ask_max_q <= (ask_top_q > MAX_W'({ASK_W{1'b1}})) ? '1 : ask_top_q[ASK_W-1:0];
       if (headroom_q > head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
         price_room_q <= {1'b0, {(ROOM_W - 1) {1'b1}}};
       end else if (headroom_q < -head_t'({1'b0, {(ROOM_W - 1) {1'b1}}})) begin
@@ -646,6 +492,7 @@ module lyr_climb_budget
   assign chosen_sum   = chosen_sum_q;
   assign headroom     = headroom_q;
   assign asks         = price_asks_q;
+  assign ask_max      = price_ask_max_q;
   assign room         = price_room_q;
   assign any_rise     = any_rise_q;
   assign spread_delta = spread_delta_q;
@@ -695,10 +542,10 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = volt_room_q;
       mul_y  = gain_q;
-    end else if (gain_sel) begin
+    end else if (cross_mul_en) begin
       mul_en = 1'b1;
-      mul_x  = gain[gain_cluster][GRAD_W-1] ? -gain[gain_cluster] : gain[gain_cluster];
-      mul_y  = MUL_W'(over_q[gain_cluster]);
+      mul_x  = cross_mul_x;
+      mul_y  = cross_mul_y;
     end else if (at_post(post_q, post_count_q, 17)) begin
       mul_en = 1'b1;
       mul_x  = spread_q;

@@ -53,6 +53,7 @@ rtl/lyr_climb_level.sv
 rtl/lyr_climb_tick.sv
 rtl/lyr_climb_headroom.sv
 rtl/lyr_climb_delta.sv
+rtl/lyr_climb_cross.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
 rtl/lyr_climb_status.sv

@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
-    parameter int unsigned BUDGET_GROUPS = 47,
+    parameter int unsigned BUDGET_GROUPS = 60,
     parameter int unsigned PAIR_GROUPS   = 7,
     parameter int unsigned MUL_W         = 16
 ) (
@@ -108,18 +108,22 @@ module lyr_climb_sva
   // second-cycle flag, smallest room and pair floor, set-up, wait, slots,
   // full-step targets, their top,
   // entry needed, request, members, estimates, rail difference, mean, rail
-  // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
-  // level target, rise flag, level top, level sum, level entry, level left,
-  // level rest, rest product, chosen level, spread sums, spread, spread times
-  // δ, level decode, gain signs, level select, full-step cost, asks and
-  // headroom for λ, current limit and latest current times n, current room,
-  // room times voltage, current term, pair's mean current and present
-  // current times n
+  // cost, allowed, latest, weight, headroom, gain, compare, λ tests, crossing
+  // decision and clamp, level target, rise flag, level top, level sum, level
+  // entry, level left, level rest, rest product, chosen level, spread sums,
+  // spread, spread times δ, level decode, next gain sign, level select,
+  // full-step cost, asks, largest ask and headroom for λ, current limit and
+  // latest current times n, current room, room times voltage, current term,
+  // pair's mean current and present current times n, then the crossing's
+  // operands, positive and negative gain sums, cost, scale, scaled gain and
+  // cost, first ranking product, match winners, band product, poorer test
+  // sum, poorer flags, fit room and the running largest ask
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
-      16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
-      SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W
+      16, 32, 32, 64, 67, 28, 30, 2, 73, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
+      8, 1, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
+      SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
+      1 + 2 * MUL_W, 27, 27, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 34, NUM_CLUSTERS, 35, 24
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -257,7 +261,8 @@ module lyr_climb_sva
     (!run_now && !run_q && !busy) |->
       !(meas_en[0] || meas_en[2] || meas_en[11] || (meas_en[5:4] != '0) ||
         (meas_en[13:12] != '0) || en_mul || en_state || grad_en[0] || en_codes || en_lfsr ||
-        (budget_en[34:6] != '0) || (pair_en[5:0] != '0)))
+        (budget_en[34:6] != '0) || (budget_en[BUDGET_GROUPS-1:47] != '0) ||
+        (pair_en[5:0] != '0)))
   else $error("climber datapath enable high while idle");
 
   a_idle_request_follows :
@@ -461,7 +466,7 @@ bind lyr_climb lyr_climb_sva u_sva (
     .pairs(pairs_q),
     .ev_valid(ev_q.valid),
     .ev_code(ev_q.code),
-    .est_req(u_budget.est_req_q),
+    .est_req(u_budget.u_cross.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
     .phase_on(u_seq.phase_on),
@@ -513,6 +518,19 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
     }),
     .budget_en({
+      u_budget.en_ask_top,
+      u_budget.u_cross.en_room_sum,
+      u_budget.u_cross.en_poorer,
+      u_budget.u_cross.en_lhs,
+      u_budget.u_cross.en_band,
+      u_budget.u_cross.en_rank,
+      u_budget.u_cross.en_rank_first,
+      u_budget.u_cross.en_scale,
+      u_budget.u_cross.en_norm,
+      u_budget.u_cross.en_cost,
+      u_budget.u_cross.en_gain_neg,
+      u_budget.u_cross.en_gain_pos,
+      u_budget.u_cross.en_operand,
       u_budget.u_headroom.en_current_present,
       u_budget.u_headroom.en_current_pair,
       u_budget.u_headroom.en_current_term,
@@ -523,7 +541,7 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.en_price,
       u_budget.u_level.en_full_sum,
       u_budget.u_level.en_level_select,
-      u_budget.en_gain_sign,
+      u_budget.u_cross.en_gain_sign,
       u_budget.u_level.en_decode,
       u_budget.u_delta.en_spread_delta,
       u_budget.u_delta.en_spread,
@@ -537,10 +555,10 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_level.en_level_top,
       u_budget.u_level.en_any_rise,
       u_budget.u_level.en_level_target,
-      u_budget.en_clamp,
-      u_budget.en_decide,
-      u_budget.en_compare,
-      u_budget.en_gain_sum,
+      u_budget.u_cross.en_clamp,
+      u_budget.u_cross.en_decide,
+      u_budget.u_cross.en_compare,
+      u_budget.u_cross.en_gain,
       u_budget.u_headroom.en_head,
       u_budget.u_headroom.en_weight,
       u_budget.u_headroom.en_latest,
@@ -549,11 +567,11 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_headroom.en_mean,
       u_budget.u_headroom.en_diff,
       u_budget.u_headroom.en_rail,
-      u_budget.en_members,
-      u_budget.en_est,
-      u_budget.en_cand,
-      u_budget.en_top0,
-      u_budget.en_target0,
+      u_budget.u_cross.en_members,
+      u_budget.u_cross.en_est,
+      u_budget.u_cross.en_cand,
+      u_budget.u_cross.en_top0,
+      u_budget.u_cross.en_target0,
       u_budget.en_post,
       u_budget.en_wait,
       u_budget.en_prep,

@@ -1,0 +1,784 @@
+// ============================================================================
+// lyr_climb_cross.sv : climber entry crossings and their fit
+// ============================================================================
+
+module lyr_climb_cross
+  import lyr_pkg::*;
+  import lyr_climb_pkg::*;
+#(
+    parameter int unsigned MUL_W  = 16,
+    parameter int unsigned PROD_W = 32,
+    parameter int unsigned PSUM_W = 32,
+    parameter int unsigned SLOT_W = 8,
+    parameter int unsigned SUM_W  = 28,
+    parameter int unsigned HEAD_W = 34
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Schedule
+    input logic              abort,
+    input logic              pair_valid,
+    input logic              prep_on,
+    input logic [       2:0] prep_count,
+    input logic              post_on,
+    input logic [SLOT_W-1:0] slot,
+
+    // Settings and limits of the pair tick
+    input logic                             effic,
+    input logic      [              15:0]   cfg_dead_band,
+    input vf_table_t                        vf,
+    input vcode_t                           guard,
+    input fcode_t                           f_lo,
+    input fcode_t    [  NUM_CLUSTERS-1:0]   top,
+    input fcode_t                           held_top,
+    input logic      [    VF_ENTRIES-1:0]   usable,
+    input logic      [      VF_IDX_W-1:0]   top_entry,
+
+    // Pair entry
+    input fcode_t [NUM_CLUSTERS-1:0] base,
+    input logic   [    VF_IDX_W-1:0] entry,
+    input fcode_t                    entry_top,
+    input fcode_t                    entry_below,
+    input vcode_t                    entry_vcode,
+    input logic                      entry_zero,
+
+    // Results of the gradient pass
+    input move_t [NUM_CLUSTERS-1:0] move,
+    input cost_t [NUM_CLUSTERS-1:0] cost,
+    input grad_t [NUM_CLUSTERS-1:0] gain,
+    input grad_t [NUM_CLUSTERS-1:0] grad_t_filt,
+    input grad_t [NUM_CLUSTERS-1:0] grad_p_filt,
+    input logic  [NUM_CLUSTERS-1:0] elastic,
+    input logic  [NUM_CLUSTERS-1:0] kept,
+
+    // Estimates and headroom
+    input logic                     present,
+    input logic        [      15:0] rail_cost,
+    input logic        [PSUM_W-1:0] rail_weight,
+    input logic        [  PSUM_W:0] weight_band,
+    input logic signed [HEAD_W-1:0] headroom,
+
+    // Rail estimate request
+    output logic         est_req,
+    output vcode_t [1:0] est_vcode,
+
+    // Multiplier
+    output logic              mul_en,
+    output logic [ MUL_W-1:0] mul_x,
+    output logic [ MUL_W-1:0] mul_y,
+    input  logic [PROD_W-1:0] product,
+
+    // Decisions
+    output logic                    take_up,
+    output logic [NUM_CLUSTERS-1:0] parked_now,
+    output fcode_t [NUM_CLUSTERS-1:0] clamp,
+    output logic [             7:0] need_rise_v
+);
+
+  // --------------------------------------------------------------------------
+  // Schedule after the estimates
+  // --------------------------------------------------------------------------
+  // verilog_format: off
+  localparam int unsigned CX_W      = 27;
+  localparam int unsigned NORM_W    = 4;
+  localparam int unsigned LHS_W     = PROD_W + 2;
+  localparam int unsigned ACC_W     = HEAD_W + 1;
+  localparam int unsigned MATCHES   = NUM_CLUSTERS - 1;
+
+  localparam logic [SLOT_W-1:0] SLOT_GAIN    = SLOT_W'(8);
+  localparam logic [SLOT_W-1:0] SLOT_COMPARE = SLOT_W'(19);
+  localparam logic [SLOT_W-1:0] SLOT_DECIDE  = SLOT_W'(20);
+  localparam logic [SLOT_W-1:0] SLOT_COST    = SLOT_W'(20);
+  localparam logic [SLOT_W-1:0] SLOT_RANK    = SLOT_W'(28);
+  localparam logic [SLOT_W-1:0] SLOT_NORM    = SLOT_W'(30);
+  localparam logic [SLOT_W-1:0] SLOT_SCALE   = SLOT_W'(31);
+  localparam logic [SLOT_W-1:0] SLOT_BAND    = SLOT_W'(38);
+  localparam logic [SLOT_W-1:0] SLOT_FREE    = SLOT_W'(59);
+  localparam logic [SLOT_W-1:0] SLOT_ROOM    = SLOT_W'(60);
+  localparam logic [SLOT_W-1:0] SLOT_MIN     = SLOT_W'(67);
+  localparam logic [SLOT_W-1:0] SLOT_FIT     = SLOT_W'(69);
+  // verilog_format: on
+
+  typedef logic signed [SUM_W-1:0] gsum_t;
+  typedef logic signed [LHS_W-1:0] lhs_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // Register enables
+  logic en_target0;
+  logic en_top0;
+  logic en_cand;
+  logic en_members;
+  logic en_est;
+  logic en_operand;
+  logic en_gain_clear;
+  logic en_gain_add;
+  logic en_gain;
+  logic en_compare;
+  logic en_decide;
+  logic en_cost;
+  logic en_norm;
+  logic en_scale;
+  logic en_rank;
+  logic en_band;
+  logic en_lhs;
+  logic en_poorer;
+  logic en_room;
+  logic en_free;
+  logic en_room_sum;
+  logic en_clamp;
+
+  function automatic logic at_post(input logic on, input logic [SLOT_W-1:0] count,
+                                   input logic [SLOT_W-1:0] k);
+    return on && (count == k);
+  endfunction
+
+  function automatic logic in_post(input logic on, input logic [SLOT_W-1:0] count,
+                                   input logic [SLOT_W-1:0] low, input logic [SLOT_W-1:0] high);
+    return on && (count >= low) && (count <= high);
+  endfunction
+
+  function automatic logic [MUL_W-1:0] magnitude(input grad_t value);
+    return value[GRAD_W-1] ? MUL_W'(-value) : MUL_W'(value);
+  endfunction
+
+  // ==========================================================================
+  // Set-up: full-step targets, the entry they need, the estimate request
+  // ==========================================================================
+  fcode_t [NUM_CLUSTERS-1:0] target0_q;
+  fcode_t                    top0_q;
+  logic   [    VF_IDX_W-1:0] need_q;
+  logic                      cand_up_q;
+  logic                      cand_down_q;
+  logic   [NUM_CLUSTERS-1:0] member_q;
+  fcode_t [NUM_CLUSTERS-1:0] over_q;
+  logic                      est_req_q;
+  vcode_t [             1:0] est_vcode_q;
+  logic   [             7:0] need_rise_v_q;
+  fcode_t                    top0;
+
+  assign en_target0 = prep_on && (prep_count == 3'd0);
+  assign en_top0    = prep_on && (prep_count == 3'd1);
+  assign en_cand    = prep_on && (prep_count == 3'd2);
+  assign en_members = prep_on && (prep_count == 3'd3);
+  assign en_est     = en_members || est_req_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target0_q <= '0;
+    end else if (en_target0) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        target0_q[c] <= target(base[c], move[c], 4'd0, top[c], FCODE_MAX, f_lo);
+      end
+    end
+  end
+
+  fcode_t target0_max;
+
+  assign target0_max = max_of_eight(target0_q);
+  assign top0        = (target0_max > held_top) ? target0_max : held_top;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      top0_q <= '0;
+    end else if (en_top0) begin
+      top0_q <= top0;
+    end
+  end
+
+  // Entry of the full step and the second estimate code
+  logic [VF_IDX_W-1:0] need_now;
+  logic [VF_IDX_W-1:0] second_entry;
+
+  assign need_now     = entry_of(top0_q, usable, top_entry, vf);
+  assign second_entry = (need_q > entry) ? need_q : entry_zero ? '0 : entry - VF_IDX_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_q <= '0;
+    end else if (en_cand) begin
+      need_q <= need_now;
+    end
+  end
+
+  // The request follows the entry search by a cycle, and the proxy takes the
+  // codes in the cycle of the pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      est_vcode_q <= '0;
+      est_req_q   <= 1'b0;
+    end else if (en_est) begin
+      if (en_members) begin
+        est_vcode_q[0] <= guarded(entry_vcode, guard);
+        est_vcode_q[1] <= guarded(vf[second_entry].vcode, guard);
+      end
+      est_req_q <= en_members && !abort;
+    end
+  end
+
+  // Crossing candidates and the codes each member moves past the entry edge
+  fcode_t edge_code;
+  logic   up_now;
+
+  assign up_now    = need_q > entry;
+  assign edge_code = up_now ? entry_top : entry_below;
+
+  // A crossing up opens every code of the entry it needs to its members, so
+  // each is credited up to that entry's top or its own, whichever is lower.
+  // Crediting only this pair's step priced a crossing below a poorer
+  // cluster's own ratio, and the two waited on each other.
+  fcode_t [NUM_CLUSTERS-1:0] gained;
+  fcode_t                    need_top;
+
+  assign need_top = vf[need_q].fcode;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      gained[c] = target0_q[c];
+      if (up_now) begin
+        gained[c] = (top[c] < need_top) ? top[c] : need_top;
+        if (gained[c] < target0_q[c]) begin
+          gained[c] = target0_q[c];
+        end
+      end
+    end
+  end
+
+  // Own down verdicts of this pair. A crossing down moves the top entry only
+  // when every cluster in it steps down by its own rule, because the rail
+  // saving alone is priced below λ's settling point and would cycle the rail.
+  logic [NUM_CLUSTERS-1:0] going_down;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      going_down[c] = kept[c] && move[c][CLIMB_MOVE_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_up_q     <= 1'b0;
+      cand_down_q   <= 1'b0;
+      member_q      <= '0;
+      over_q        <= '0;
+      need_rise_v_q <= '0;
+    end else if (en_members) begin
+      need_rise_v_q <= vf[need_q].vcode - entry_vcode;
+      cand_up_q <= pair_valid && up_now;
+      cand_down_q <= pair_valid && !effic && (need_q == entry) && !entry_zero &&
+                     (held_top <= entry_below);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        member_q[c] <= target0_q[c] > edge_code;
+        over_q[c]   <= (target0_q[c] > edge_code) ? gained[c] - edge_code : '0;
+      end
+    end
+  end
+
+  assign est_req     = est_req_q;
+  assign est_vcode   = est_vcode_q;
+  assign need_rise_v = need_rise_v_q;
+
+  // ==========================================================================
+  // Ranking matches
+  // ==========================================================================
+  // Four first-round matches, two second-round matches and the final. The
+  // lower index always meets the higher, so a tie keeps the lower.
+  logic [MATCHES-1:0][CLUSTER_IDX_W-1:0] winner_q;
+  logic [        CLUSTER_IDX_W-1:0]      best;
+
+  assign best = winner_q[MATCHES-1];
+
+  // Match of an operand slot: first-round matches in slots 28 to 35, the
+  // second round in 36, 37 and 39, 40, the final in 44 and 45
+  function automatic logic [3:0] match_at(input logic [SLOT_W-1:0] count);
+    if ((count >= SLOT_RANK) && (count < SLOT_RANK + SLOT_W'(8))) begin
+      return {1'b1, 3'((count - SLOT_RANK) >> 1)};
+    end
+    case (count)
+      SLOT_W'(36), SLOT_W'(37): return 4'b1_100;
+      SLOT_W'(39), SLOT_W'(40): return 4'b1_101;
+      SLOT_W'(44), SLOT_W'(45): return 4'b1_110;
+      default: return 4'b0_000;
+    endcase
+  endfunction
+
+  // Second slot of a match
+  function automatic logic second_of(input logic [SLOT_W-1:0] count);
+    case (count)
+      SLOT_W'(29), SLOT_W'(31), SLOT_W'(33), SLOT_W'(35), SLOT_W'(37), SLOT_W'(40),
+      SLOT_W'(45):
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // The two sides of a match, lower index first
+  function automatic logic [1:0][CLUSTER_IDX_W-1:0] sides(
+      input logic [2:0] match, input logic [MATCHES-2:0][CLUSTER_IDX_W-1:0] won);
+    logic [1:0][CLUSTER_IDX_W-1:0] pair;
+    case (match)
+      3'd4: pair = {won[1], won[0]};
+      3'd5: pair = {won[3], won[2]};
+      3'd6: pair = {won[5], won[4]};
+      default: pair = {CLUSTER_IDX_W'(2 * match + 1), CLUSTER_IDX_W'(2 * match)};
+    endcase
+    return pair;
+  endfunction
+
+  // Rank classes: not a member, no cost and no gain, a cost, no cost with a gain
+  function automatic logic [1:0] rank_class(input logic member, input cost_t q, input grad_t y);
+    if (!member) begin
+      return 2'd0;
+    end else if (q != '0) begin
+      return 2'd2;
+    end else if (!y[GRAD_W-1] && (y != '0)) begin
+      return 2'd3;
+    end
+    return 2'd1;
+  endfunction
+
+  // ==========================================================================
+  // Operands, taken a slot ahead so that the selects start from flops
+  // ==========================================================================
+  // Poorer test products of the slot: cluster and which of the two
+  function automatic logic [4:0] poorer_at(input logic [SLOT_W-1:0] count);
+    case (count)
+      SLOT_W'(41): return {2'b10, 3'd0};
+      SLOT_W'(42): return {2'b11, 3'd0};
+      SLOT_W'(43): return {2'b10, 3'd1};
+      SLOT_W'(46): return {2'b11, 3'd1};
+      default: begin
+        if ((count >= SLOT_W'(47)) && (count <= SLOT_W'(58))) begin
+          return {1'b1, !count[0], 3'((count - SLOT_W'(43)) >> 1)};
+        end
+        return '0;
+      end
+    endcase
+  endfunction
+
+  logic   [SLOT_W-1:0] slot_next;
+  logic   [ MUL_W-1:0] op_x;
+  logic   [ MUL_W-1:0] op_y;
+  logic                op_en;
+  logic   [ MUL_W-1:0] op_x_q;
+  logic   [ MUL_W-1:0] op_y_q;
+  logic                op_en_q;
+  logic   [ MUL_W-1:0] g_scaled_q;
+  logic   [ MUL_W-1:0] c_scaled_q;
+  logic   [       3:0] match_next;
+  logic   [       4:0] poorer_next;
+  logic   [1:0][CLUSTER_IDX_W-1:0] next_sides;
+  logic   [CLUSTER_IDX_W-1:0] op_cluster;
+  fcode_t              op_rise;
+  fcode_t              op_free;
+
+  assign slot_next   = slot + SLOT_W'(1);
+  assign match_next  = match_at(slot_next);
+  assign poorer_next = poorer_at(slot_next);
+  assign next_sides  = sides(match_next[2:0], winner_q[MATCHES-2:0]);
+  assign en_operand  = post_on || op_en_q;
+
+  always_comb begin
+    op_en      = 1'b0;
+    op_x       = '0;
+    op_y       = '0;
+    op_cluster = '0;
+    op_rise    = '0;
+    op_free    = '0;
+    if (post_on) begin
+      if ((slot_next >= SLOT_GAIN) && (slot_next < SLOT_GAIN + SLOT_W'(NUM_CLUSTERS))) begin
+        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_GAIN);
+        op_en      = 1'b1;
+        op_x       = magnitude(gain[op_cluster]);
+        op_y       = MUL_W'(over_q[op_cluster]);
+      end else if ((slot_next >= SLOT_COST) &&
+                   (slot_next < SLOT_COST + SLOT_W'(NUM_CLUSTERS))) begin
+        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_COST);
+        op_en      = 1'b1;
+        op_x       = MUL_W'(cost[op_cluster]);
+        op_y       = MUL_W'(over_q[op_cluster]);
+      end else if (match_next[3]) begin
+        // |y| of one side times q of the other, challenger's gain first
+        op_en = 1'b1;
+        if (second_of(slot_next)) begin
+          op_x = magnitude(gain[next_sides[0]]);
+          op_y = MUL_W'(cost[next_sides[1]]);
+        end else begin
+          op_x = magnitude(gain[next_sides[1]]);
+          op_y = MUL_W'(cost[next_sides[0]]);
+        end
+      end else if (slot_next == SLOT_BAND) begin
+        op_en = 1'b1;
+        op_x  = c_scaled_q;
+        op_y  = cfg_dead_band;
+      end else if (poorer_next[4]) begin
+        op_cluster = poorer_next[2:0];
+        op_en      = 1'b1;
+        if (poorer_next[3]) begin
+          op_x = g_scaled_q;
+          op_y = MUL_W'(grad_p_filt[op_cluster]);
+        end else begin
+          op_x = magnitude(grad_t_filt[op_cluster]);
+          op_y = c_scaled_q;
+        end
+      end else if ((slot_next >= SLOT_FREE) &&
+                   (slot_next < SLOT_FREE + SLOT_W'(NUM_CLUSTERS))) begin
+        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_FREE);
+        op_free    = (base[op_cluster] > f_lo) ? base[op_cluster] - f_lo : '0;
+        op_en      = 1'b1;
+        op_x       = MUL_W'(cost[op_cluster]);
+        op_y       = MUL_W'(op_free);
+      end else if (slot_next == SLOT_MIN) begin
+        op_rise = (target0_q[best] > base[best]) ? target0_q[best] - base[best] : '0;
+        op_en   = 1'b1;
+        op_x    = MUL_W'(cost[best]);
+        op_y    = MUL_W'(op_rise);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_en_q <= 1'b0;
+      op_x_q  <= '0;
+      op_y_q  <= '0;
+    end else if (en_operand) begin
+      op_en_q <= op_en && !abort;
+      op_x_q  <= op_x;
+      op_y_q  <= op_y;
+    end
+  end
+
+  // The multiplier ORs these operands into the others, so they are zero
+  // outside the unit's own slots
+  assign mul_en = op_en_q && post_on;
+  assign mul_x  = mul_en ? op_x_q : '0;
+  assign mul_y  = mul_en ? op_y_q : '0;
+
+  // ==========================================================================
+  // Crossing gain: positive and negative terms apart, products of slots 10 to 17
+  // ==========================================================================
+  // Each sign keeps its own sum, and the sign only enables one of them, so
+  // no sign fans out into an adder. The difference is taken at slot 18.
+  localparam int unsigned HALF_W = SUM_W - 1;
+
+  logic  [HALF_W-1:0] gain_pos_q;
+  logic  [HALF_W-1:0] gain_neg_q;
+  logic               gain_neg_next_q;
+  gsum_t              gain_sum_q;
+  logic               en_gain_pos;
+  logic               en_gain_neg;
+  logic               en_gain_sign;
+  logic [CLUSTER_IDX_W-1:0] sign_cluster;
+
+  // The sign of the product seen in the next slot
+  assign sign_cluster  = CLUSTER_IDX_W'(slot - SLOT_W'(9));
+  assign en_gain_sign  = in_post(post_on, slot, SLOT_W'(9), SLOT_W'(16));
+  assign en_gain_clear = at_post(post_on, slot, SLOT_W'(9));
+  assign en_gain_add   = in_post(post_on, slot, SLOT_W'(10), SLOT_W'(17));
+  assign en_gain_pos   = en_gain_clear || (en_gain_add && !gain_neg_next_q);
+  assign en_gain_neg   = en_gain_clear || (en_gain_add && gain_neg_next_q);
+  assign en_gain       = at_post(post_on, slot, SLOT_W'(18));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_neg_next_q <= 1'b0;
+    end else if (en_gain_sign) begin
+      gain_neg_next_q <= gain[sign_cluster][GRAD_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_pos_q <= '0;
+    end else if (en_gain_pos) begin
+      gain_pos_q <= en_gain_clear ? '0 : gain_pos_q + HALF_W'(product);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_neg_q <= '0;
+    end else if (en_gain_neg) begin
+      gain_neg_q <= en_gain_clear ? '0 : gain_neg_q + HALF_W'(product);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_sum_q <= '0;
+    end else if (en_gain) begin
+      gain_sum_q <= gsum_t'({1'b0, gain_pos_q}) - gsum_t'({1'b0, gain_neg_q});
+    end
+  end
+
+  // ==========================================================================
+  // λ tests: slots 19 and 20
+  // ==========================================================================
+  logic                           gain_wins_q;
+  logic signed [         SUM_W:0] loss_band_q;
+  logic                           pass_up_q;
+  logic                           take_down_q;
+  logic                           all_elastic;
+
+  assign all_elastic = ((member_q & ~elastic) == '0);
+  assign en_compare  = at_post(post_on, slot, SLOT_COMPARE);
+  assign en_decide   = at_post(post_on, slot, SLOT_DECIDE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_wins_q <= 1'b0;
+      loss_band_q <= '0;
+    end else if (en_compare) begin
+      gain_wins_q <= $signed(
+          {{(PSUM_W + 2 - SUM_W) {gain_sum_q[SUM_W-1]}}, gain_sum_q}
+      ) > $signed(
+          {1'b0, weight_band}
+      );
+      loss_band_q <= (SUM_W + 1)'(gain_sum_q) + (SUM_W + 1)'({1'b0, cfg_dead_band});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_up_q   <= 1'b0;
+      take_down_q <= 1'b0;
+    end else if (en_decide) begin
+      pass_up_q <= cand_up_q && present && (effic ? all_elastic : gain_wins_q);
+      take_down_q <= cand_down_q && present && ((member_q & ~going_down) == '0) && ($signed(
+          {1'b0, rail_weight}
+      ) > $signed(
+          {{(PSUM_W - SUM_W) {loss_band_q[SUM_W]}}, loss_band_q}
+      ));
+    end
+  end
+
+  // ==========================================================================
+  // Predicted cost C_X: products of slots 22 to 29
+  // ==========================================================================
+  logic [CX_W-1:0] cost_sum_q;
+
+  assign en_cost = in_post(post_on, slot, SLOT_COST + SLOT_W'(2), SLOT_COST + SLOT_W'(9));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cost_sum_q <= '0;
+    end else if (en_cost) begin
+      cost_sum_q <= ((slot == SLOT_COST + SLOT_W'(2)) ? CX_W'(rail_cost) : cost_sum_q) +
+                    CX_W'(product);
+    end
+  end
+
+  // ==========================================================================
+  // Gain and cost scaled to 16 bits: slots 30 and 31
+  // ==========================================================================
+  // Only a crossing with a positive gain is tested, so the gain's bits are
+  // taken as unsigned here
+  logic [NORM_W-1:0] scale_q;
+  logic [ CX_W-1:0]  scale_in;
+
+  function automatic logic [NORM_W-1:0] scale_of(input logic [CX_W-1:0] value);
+    logic [NORM_W-1:0] shift;
+    shift = '0;
+    for (int i = MUL_W; i < CX_W; i++) begin
+      if (value[i]) begin
+        shift = NORM_W'(i - (MUL_W - 1));
+      end
+    end
+    return shift;
+  endfunction
+
+  assign scale_in = CX_W'(gain_sum_q) | cost_sum_q;
+  assign en_norm  = at_post(post_on, slot, SLOT_NORM);
+  assign en_scale = at_post(post_on, slot, SLOT_SCALE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+    end else if (en_norm) begin
+      scale_q <= scale_of(scale_in);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      g_scaled_q <= '0;
+      c_scaled_q <= '0;
+    end else if (en_scale) begin
+      g_scaled_q <= MUL_W'(CX_W'(gain_sum_q) >> scale_q);
+      c_scaled_q <= MUL_W'(cost_sum_q >> scale_q);
+    end
+  end
+
+  // ==========================================================================
+  // Ranking: the first product of a match waits for the second
+  // ==========================================================================
+  logic [PROD_W-1:0] rank_first_q;
+  logic [       3:0] match_seen;
+  logic [1:0][CLUSTER_IDX_W-1:0] seen_sides;
+  logic              challenger_wins;
+  logic              en_rank_first;
+  logic [1:0]        class_low;
+  logic [1:0]        class_high;
+  logic              neg_low;
+  logic              neg_high;
+  logic              ratio_higher;
+
+  // Products are seen two slots after their operands
+  assign match_seen    = match_at(slot - SLOT_W'(2));
+  assign seen_sides    = sides(match_seen[2:0], winner_q[MATCHES-2:0]);
+  assign en_rank_first = post_on && match_seen[3] && !second_of(slot - SLOT_W'(2));
+  assign en_rank       = post_on && match_seen[3] && second_of(slot - SLOT_W'(2));
+
+  // The first product is |y_high|·q_low, the second |y_low|·q_high, and the
+  // higher index wins when y_high·q_low > y_low·q_high
+  assign class_low  = rank_class(member_q[seen_sides[0]], cost[seen_sides[0]], gain[seen_sides[0]]);
+  assign class_high = rank_class(member_q[seen_sides[1]], cost[seen_sides[1]], gain[seen_sides[1]]);
+  assign neg_low    = gain[seen_sides[0]][GRAD_W-1];
+  assign neg_high   = gain[seen_sides[1]][GRAD_W-1];
+
+  always_comb begin
+    case ({neg_high, neg_low})
+      2'b00:   ratio_higher = rank_first_q > product;
+      2'b01:   ratio_higher = (rank_first_q != '0) || (product != '0);
+      2'b10:   ratio_higher = 1'b0;
+      default: ratio_higher = rank_first_q < product;
+    endcase
+    challenger_wins = (class_high > class_low) ||
+                      ((class_high == 2'd2) && (class_low == 2'd2) && ratio_higher);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_first_q <= '0;
+    end else if (en_rank_first) begin
+      rank_first_q <= product;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      winner_q <= '0;
+    end else if (en_rank) begin
+      winner_q[match_seen[2:0]] <= challenger_wins ? seen_sides[1] : seen_sides[0];
+    end
+  end
+
+  // ==========================================================================
+  // Poorer clusters: D·C' at slot 40, then each cluster's two products
+  // ==========================================================================
+  logic [       PROD_W-1:0] band_q;
+  lhs_t                     lhs_q;
+  logic [ NUM_CLUSTERS-1:0] poorer_q;
+  logic [ NUM_CLUSTERS-1:0] eligible;
+  logic [              4:0] poorer_seen;
+  logic [CLUSTER_IDX_W-1:0] poorer_cluster;
+  logic                     en_band_product;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      eligible[c] = kept[c] && elastic[c] && !grad_p_filt[c][GRAD_W-1] && (grad_p_filt[c] != '0);
+    end
+  end
+
+  assign poorer_seen     = poorer_at(slot - SLOT_W'(2));
+  assign poorer_cluster  = poorer_seen[2:0];
+  assign en_band_product = at_post(post_on, slot, SLOT_BAND + SLOT_W'(2));
+  assign en_band         = en_band_product;
+  assign en_lhs          = post_on && poorer_seen[4] && !poorer_seen[3];
+  assign en_poorer       = post_on && poorer_seen[4] && poorer_seen[3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_q <= '0;
+    end else if (en_band) begin
+      band_q <= product;
+    end
+  end
+
+  // G_T·C' + D·C', with the sign of G_T applied to its product
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lhs_q <= '0;
+    end else if (en_lhs) begin
+      if (grad_t_filt[poorer_cluster][GRAD_W-1]) begin
+        lhs_q <= lhs_t'({1'b0, band_q}) - lhs_t'({1'b0, product});
+      end else begin
+        lhs_q <= lhs_t'({1'b0, band_q}) + lhs_t'({1'b0, product});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poorer_q <= '0;
+    end else if (en_poorer) begin
+      poorer_q[poorer_cluster] <= eligible[poorer_cluster] && (lhs_q < lhs_t'({1'b0, product}));
+    end
+  end
+
+  // ==========================================================================
+  // Fit: H − D_R at slot 60, plus what the poorer clusters free, against the
+  // best member's step at slot 69
+  // ==========================================================================
+  acc_t                     room_q;
+  logic [CLUSTER_IDX_W-1:0] free_cluster;
+  logic                     counted;
+  logic                     fits;
+
+  assign free_cluster = CLUSTER_IDX_W'(slot - SLOT_FREE - SLOT_W'(2));
+  assign counted      = poorer_q[free_cluster] && (free_cluster != best);
+  assign en_room      = at_post(post_on, slot, SLOT_ROOM);
+  assign en_free      = in_post(post_on, slot, SLOT_FREE + SLOT_W'(2), SLOT_FREE + SLOT_W'(9));
+  assign fits         = room_q >= acc_t'({1'b0, product});
+
+  assign en_room_sum = en_room || (en_free && counted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_q <= '0;
+    end else if (en_room_sum) begin
+      if (en_room) begin
+        room_q <= acc_t'(headroom) - acc_t'({1'b0, rail_cost});
+      end else begin
+        room_q <= room_q + acc_t'({1'b0, product});
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decisions and clamps: slot 69
+  // ==========================================================================
+  logic                           take_up_q;
+  fcode_t      [NUM_CLUSTERS-1:0] clamp_q;
+  logic        [NUM_CLUSTERS-1:0] parked_now_q;
+  logic                           taken_up;
+
+  assign en_clamp = at_post(post_on, slot, SLOT_FIT);
+  assign taken_up = pass_up_q && (effic || fits);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_up_q    <= 1'b0;
+      clamp_q      <= '0;
+      parked_now_q <= '0;
+    end else if (en_clamp) begin
+      take_up_q <= taken_up;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (member_q[c] && cand_up_q && !taken_up) begin
+          clamp_q[c] <= entry_top;
+        end else if (member_q[c] && take_down_q) begin
+          clamp_q[c] <= entry_below;
+        end else begin
+          clamp_q[c] <= FCODE_MAX;
+        end
+      end
+      parked_now_q <= (cand_up_q && !taken_up) ? member_q : '0;
+    end
+  end
+
+  assign take_up    = take_up_q;
+  assign clamp      = clamp_q;
+  assign parked_now = parked_now_q;
+
+endmodule
