@@ -11,6 +11,7 @@ rtl/sva/lyr_arb_sva.sv
 rtl/sva/lyr_dvfs_sva.sv
 rtl/sva/lyr_proxy_sva.sv
 rtl/sva/lyr_climb_sva.sv
+rtl/sva/lyr_climb_cross_sva.sv
 rtl/sva/lyr_climb_pair_sva.sv
 rtl/sva/lyr_climb_request_sva.sv
 rtl/sva/lyr_therm_sva.sv

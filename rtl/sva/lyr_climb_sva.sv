@@ -43,6 +43,10 @@ module lyr_climb_sva
     input logic                           est_req,
     input logic                           est_wait,
     input logic   [             3:0]      chosen,
+    input logic                           price_valid,
+    input logic   [NUM_CLUSTERS-1:0]      kept,
+    input logic                           take_up,
+    input logic   [            15:0]      rail_ask,
 
     // Shared multiplier requests
     input logic             phase_on,
@@ -326,6 +330,16 @@ module lyr_climb_sva
   assert property (@(posedge clk) disable iff (!rst_n) last |-> (chosen <= 4'd8))
   else $error("budget level %0d out of range", chosen);
 
+  // λ moves only on a pair that updated some cluster's gradients
+  a_price_needs_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) price_valid |-> (kept != '0))
+  else $error("price strobe after a pair that kept no cluster");
+
+  // A refused crossing, for its λ test or its fit, asks no rail change
+  a_refused_asks_no_rail :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_up |-> (rail_ask == '0))
+  else $error("rail change asked for a crossing that was not taken");
+
   a_pair_open_active :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open |-> pair_active)
   else $error("pair open without PAIR_ACTIVE");
@@ -469,6 +483,10 @@ bind lyr_climb lyr_climb_sva u_sva (
     .est_req(u_budget.u_cross.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
+    .price_valid(price_valid_q),
+    .kept(kept),
+    .take_up(u_budget.take_up_q),
+    .rail_ask(u_budget.rail_ask),
     .phase_on(u_seq.phase_on),
     .grad_mul_en(grad_mul_en),
     .budget_mul_en(budget_mul_en),

@@ -10,6 +10,7 @@
 -f rtl/lyr_pmc.f
 rtl/sva/lyr_enable_census.sv
 rtl/sva/lyr_climb_sva.sv
+rtl/sva/lyr_climb_cross_sva.sv
 rtl/sva/lyr_climb_pair_sva.sv
 rtl/sva/lyr_climb_request_sva.sv
 dv/tb/lyr_regmap_pkg.sv
