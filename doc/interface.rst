@@ -2887,7 +2887,7 @@ Level *j*, rail test                                     *W* + 84 + 16j and
 The crossing gain is complete at *W* + 18, the λ tests at *W* + 20, the cost
 ``C_X`` at *W* + 29 and *b* at *W* + 47. ``n_X`` is formed at *W* + 30 and
 ``G'`` and ``C'`` at *W* + 31. The fit is decided at *W* + 69, with the
-headroom *H* as it stands at *W* + 60, and the levels run from *W* + 70 to
+headroom *H* as it stands at *W* + 59, and the levels run from *W* + 70 to
 *W* + 199. A ranking match takes two products, ``|y_j| · q_i`` and ``|y_i| ·
 q_j`` for the lower index *i* and the higher index *j*, and the sign of each
 *y* is applied to its product.

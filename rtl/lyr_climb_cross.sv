@@ -82,9 +82,12 @@ module lyr_climb_cross
   // verilog_format: off
   localparam int unsigned CX_W      = 27;
   localparam int unsigned NORM_W    = 4;
+  localparam int unsigned PART_W    = 23;
   localparam int unsigned LHS_W     = PROD_W + 2;
   localparam int unsigned ACC_W     = HEAD_W + 1;
   localparam int unsigned MATCHES   = NUM_CLUSTERS - 1;
+  localparam int unsigned ROOM_HIGH = 1 << PART_W;
+  localparam int unsigned ROOM_LOW  = 1 << (PART_W + 3);
 
   localparam logic [SLOT_W-1:0] SLOT_GAIN    = SLOT_W'(8);
   localparam logic [SLOT_W-1:0] SLOT_COMPARE = SLOT_W'(19);
@@ -97,7 +100,6 @@ module lyr_climb_cross
   localparam logic [SLOT_W-1:0] SLOT_FREE    = SLOT_W'(59);
   localparam logic [SLOT_W-1:0] SLOT_ROOM    = SLOT_W'(60);
   localparam logic [SLOT_W-1:0] SLOT_MIN     = SLOT_W'(67);
-  localparam logic [SLOT_W-1:0] SLOT_FIT     = SLOT_W'(69);
   // verilog_format: on
 
   typedef logic signed [SUM_W-1:0] gsum_t;
@@ -110,32 +112,29 @@ module lyr_climb_cross
   logic en_cand;
   logic en_members;
   logic en_est;
+  logic en_decode;
   logic en_operand;
-  logic en_gain_clear;
-  logic en_gain_add;
+  logic en_tag;
   logic en_gain;
   logic en_compare;
   logic en_decide;
+  logic en_cost_load;
   logic en_cost;
   logic en_norm;
   logic en_scale;
+  logic en_rank_first;
   logic en_rank;
   logic en_band;
   logic en_lhs;
   logic en_poorer;
+  logic en_spare;
   logic en_room;
-  logic en_free;
   logic en_room_sum;
   logic en_clamp;
 
   function automatic logic at_post(input logic on, input logic [SLOT_W-1:0] count,
                                    input logic [SLOT_W-1:0] k);
     return on && (count == k);
-  endfunction
-
-  function automatic logic in_post(input logic on, input logic [SLOT_W-1:0] count,
-                                   input logic [SLOT_W-1:0] low, input logic [SLOT_W-1:0] high);
-    return on && (count >= low) && (count <= high);
   endfunction
 
   function automatic logic [MUL_W-1:0] magnitude(input grad_t value);
@@ -279,50 +278,76 @@ module lyr_climb_cross
   assign need_rise_v = need_rise_v_q;
 
   // ==========================================================================
-  // Ranking matches
+  // Products after the estimates: decode, operands and tags
   // ==========================================================================
-  // Four first-round matches, two second-round matches and the final. The
-  // lower index always meets the higher, so a tie keeps the lower.
-  logic [MATCHES-1:0][CLUSTER_IDX_W-1:0] winner_q;
-  logic [        CLUSTER_IDX_W-1:0]      best;
+  // A product's kind is decoded two slots ahead and its operands one slot
+  // ahead, so that every select starts from flops. The tag then travels with
+  // the product and tells each sum what it sees, two slots after the select.
+  typedef enum logic [3:0] {
+    KIND_NONE  = 4'd0,
+    KIND_GAIN  = 4'd1,
+    KIND_COST  = 4'd2,
+    KIND_RANK1 = 4'd3,
+    KIND_RANK2 = 4'd4,
+    KIND_BAND  = 4'd5,
+    KIND_LEFT  = 4'd6,
+    KIND_RIGHT = 4'd7,
+    KIND_FREE  = 4'd8,
+    KIND_MIN   = 4'd9
+  } kind_t;
 
-  assign best = winner_q[MATCHES-1];
+  typedef logic [CLUSTER_IDX_W-1:0] idx_t;
 
-  // Match of an operand slot: first-round matches in slots 28 to 35, the
-  // second round in 36, 37 and 39, 40, the final in 44 and 45
-  function automatic logic [3:0] match_at(input logic [SLOT_W-1:0] count);
-    if ((count >= SLOT_RANK) && (count < SLOT_RANK + SLOT_W'(8))) begin
-      return {1'b1, 3'((count - SLOT_RANK) >> 1)};
+  typedef struct packed {
+    kind_t      kind;
+    idx_t       index;
+    logic       neg;
+    idx_t       low;
+    idx_t       high;
+    logic       class_above;
+    logic       class_both;
+    logic       neg_low;
+    logic       neg_high;
+  } tag_t;
+
+  // Kind of the product selected in a slot, with its cluster or match
+  function automatic logic [6:0] kind_at(input logic [SLOT_W-1:0] count);
+    logic [3:0] rel;
+    if ((count >= SLOT_GAIN) && (count < SLOT_GAIN + SLOT_W'(NUM_CLUSTERS))) begin
+      rel = 4'(count - SLOT_GAIN);
+      return {KIND_GAIN, rel[2:0]};
+    end
+    if ((count >= SLOT_COST) && (count < SLOT_COST + SLOT_W'(NUM_CLUSTERS))) begin
+      rel = 4'(count - SLOT_COST);
+      return {KIND_COST, rel[2:0]};
+    end
+    if ((count >= SLOT_RANK) && (count < SLOT_RANK + SLOT_W'(2 * 4))) begin
+      rel = 4'(count - SLOT_RANK);
+      return {rel[0] ? KIND_RANK2 : KIND_RANK1, 1'b0, rel[2:1]};
+    end
+    if ((count >= SLOT_W'(47)) && (count <= SLOT_W'(58))) begin
+      rel = 4'(count - SLOT_W'(43));
+      return {count[0] ? KIND_LEFT : KIND_RIGHT, rel[3:1]};
+    end
+    if ((count >= SLOT_FREE) && (count < SLOT_FREE + SLOT_W'(NUM_CLUSTERS))) begin
+      rel = 4'(count - SLOT_FREE);
+      return {KIND_FREE, rel[2:0]};
     end
     case (count)
-      SLOT_W'(36), SLOT_W'(37): return 4'b1_100;
-      SLOT_W'(39), SLOT_W'(40): return 4'b1_101;
-      SLOT_W'(44), SLOT_W'(45): return 4'b1_110;
-      default: return 4'b0_000;
+      SLOT_W'(36): return {KIND_RANK1, 3'd4};
+      SLOT_W'(37): return {KIND_RANK2, 3'd4};
+      SLOT_BAND:   return {KIND_BAND, 3'd0};
+      SLOT_W'(39): return {KIND_RANK1, 3'd5};
+      SLOT_W'(40): return {KIND_RANK2, 3'd5};
+      SLOT_W'(41): return {KIND_LEFT, 3'd0};
+      SLOT_W'(42): return {KIND_RIGHT, 3'd0};
+      SLOT_W'(43): return {KIND_LEFT, 3'd1};
+      SLOT_W'(44): return {KIND_RANK1, 3'd6};
+      SLOT_W'(45): return {KIND_RANK2, 3'd6};
+      SLOT_W'(46): return {KIND_RIGHT, 3'd1};
+      SLOT_MIN:    return {KIND_MIN, 3'd0};
+      default:     return {KIND_NONE, 3'd0};
     endcase
-  endfunction
-
-  // Second slot of a match
-  function automatic logic second_of(input logic [SLOT_W-1:0] count);
-    case (count)
-      SLOT_W'(29), SLOT_W'(31), SLOT_W'(33), SLOT_W'(35), SLOT_W'(37), SLOT_W'(40),
-      SLOT_W'(45):
-      return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  // The two sides of a match, lower index first
-  function automatic logic [1:0][CLUSTER_IDX_W-1:0] sides(
-      input logic [2:0] match, input logic [MATCHES-2:0][CLUSTER_IDX_W-1:0] won);
-    logic [1:0][CLUSTER_IDX_W-1:0] pair;
-    case (match)
-      3'd4: pair = {won[1], won[0]};
-      3'd5: pair = {won[3], won[2]};
-      3'd6: pair = {won[5], won[4]};
-      default: pair = {CLUSTER_IDX_W'(2 * match + 1), CLUSTER_IDX_W'(2 * match)};
-    endcase
-    return pair;
   endfunction
 
   // Rank classes: not a member, no cost and no gain, a cost, no cost with a gain
@@ -337,162 +362,185 @@ module lyr_climb_cross
     return 2'd1;
   endfunction
 
-  // ==========================================================================
-  // Operands, taken a slot ahead so that the selects start from flops
-  // ==========================================================================
-  // Poorer test products of the slot: cluster and which of the two
-  function automatic logic [4:0] poorer_at(input logic [SLOT_W-1:0] count);
-    case (count)
-      SLOT_W'(41): return {2'b10, 3'd0};
-      SLOT_W'(42): return {2'b11, 3'd0};
-      SLOT_W'(43): return {2'b10, 3'd1};
-      SLOT_W'(46): return {2'b11, 3'd1};
-      default: begin
-        if ((count >= SLOT_W'(47)) && (count <= SLOT_W'(58))) begin
-          return {1'b1, !count[0], 3'((count - SLOT_W'(43)) >> 1)};
-        end
-        return '0;
-      end
-    endcase
-  endfunction
+  // Four first-round matches, two second-round matches and the final. The
+  // lower index always meets the higher, so a tie keeps the lower.
+  idx_t [MATCHES-1:0] winner_q;
+  idx_t               best;
 
-  logic   [SLOT_W-1:0] slot_next;
-  logic   [ MUL_W-1:0] op_x;
-  logic   [ MUL_W-1:0] op_y;
-  logic                op_en;
-  logic   [ MUL_W-1:0] op_x_q;
-  logic   [ MUL_W-1:0] op_y_q;
-  logic                op_en_q;
-  logic   [ MUL_W-1:0] g_scaled_q;
-  logic   [ MUL_W-1:0] c_scaled_q;
-  logic   [       3:0] match_next;
-  logic   [       4:0] poorer_next;
-  logic   [1:0][CLUSTER_IDX_W-1:0] next_sides;
-  logic   [CLUSTER_IDX_W-1:0] op_cluster;
-  fcode_t              op_rise;
-  fcode_t              op_free;
+  assign best = winner_q[MATCHES-1];
 
-  assign slot_next   = slot + SLOT_W'(1);
-  assign match_next  = match_at(slot_next);
-  assign poorer_next = poorer_at(slot_next);
-  assign next_sides  = sides(match_next[2:0], winner_q[MATCHES-2:0]);
-  assign en_operand  = post_on || op_en_q;
+  // --------------------------------------------------------------------------
+  // Decode, two slots ahead
+  // --------------------------------------------------------------------------
+  kind_t kind_q;
+  idx_t  index_q;
+  logic  en_pipe;
 
-  always_comb begin
-    op_en      = 1'b0;
-    op_x       = '0;
-    op_y       = '0;
-    op_cluster = '0;
-    op_rise    = '0;
-    op_free    = '0;
-    if (post_on) begin
-      if ((slot_next >= SLOT_GAIN) && (slot_next < SLOT_GAIN + SLOT_W'(NUM_CLUSTERS))) begin
-        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_GAIN);
-        op_en      = 1'b1;
-        op_x       = magnitude(gain[op_cluster]);
-        op_y       = MUL_W'(over_q[op_cluster]);
-      end else if ((slot_next >= SLOT_COST) &&
-                   (slot_next < SLOT_COST + SLOT_W'(NUM_CLUSTERS))) begin
-        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_COST);
-        op_en      = 1'b1;
-        op_x       = MUL_W'(cost[op_cluster]);
-        op_y       = MUL_W'(over_q[op_cluster]);
-      end else if (match_next[3]) begin
-        // |y| of one side times q of the other, challenger's gain first
-        op_en = 1'b1;
-        if (second_of(slot_next)) begin
-          op_x = magnitude(gain[next_sides[0]]);
-          op_y = MUL_W'(cost[next_sides[1]]);
-        end else begin
-          op_x = magnitude(gain[next_sides[1]]);
-          op_y = MUL_W'(cost[next_sides[0]]);
-        end
-      end else if (slot_next == SLOT_BAND) begin
-        op_en = 1'b1;
-        op_x  = c_scaled_q;
-        op_y  = cfg_dead_band;
-      end else if (poorer_next[4]) begin
-        op_cluster = poorer_next[2:0];
-        op_en      = 1'b1;
-        if (poorer_next[3]) begin
-          op_x = g_scaled_q;
-          op_y = MUL_W'(grad_p_filt[op_cluster]);
-        end else begin
-          op_x = magnitude(grad_t_filt[op_cluster]);
-          op_y = c_scaled_q;
-        end
-      end else if ((slot_next >= SLOT_FREE) &&
-                   (slot_next < SLOT_FREE + SLOT_W'(NUM_CLUSTERS))) begin
-        op_cluster = CLUSTER_IDX_W'(slot_next - SLOT_FREE);
-        op_free    = (base[op_cluster] > f_lo) ? base[op_cluster] - f_lo : '0;
-        op_en      = 1'b1;
-        op_x       = MUL_W'(cost[op_cluster]);
-        op_y       = MUL_W'(op_free);
-      end else if (slot_next == SLOT_MIN) begin
-        op_rise = (target0_q[best] > base[best]) ? target0_q[best] - base[best] : '0;
-        op_en   = 1'b1;
-        op_x    = MUL_W'(cost[best]);
-        op_y    = MUL_W'(op_rise);
-      end
-    end
-  end
+  assign en_pipe   = post_on || abort;
+  assign en_decode = en_pipe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_en_q <= 1'b0;
-      op_x_q  <= '0;
-      op_y_q  <= '0;
+      kind_q  <= KIND_NONE;
+      index_q <= '0;
+    end else if (en_decode) begin
+      {kind_q, index_q} <= abort ? {KIND_NONE, 3'd0} : kind_at(slot + SLOT_W'(2));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Operands and tag, one slot ahead
+  // --------------------------------------------------------------------------
+  logic [ MUL_W-1:0] op_x;
+  logic [ MUL_W-1:0] op_y;
+  logic [ MUL_W-1:0] op_x_q;
+  logic [ MUL_W-1:0] op_y_q;
+  logic [ MUL_W-1:0] g_scaled_q;
+  logic [ MUL_W-1:0] c_scaled_q;
+  idx_t              side_low;
+  idx_t              side_high;
+  fcode_t            op_code;
+  tag_t              tag;
+  tag_t              tag_sel_q;
+  tag_t              tag_mid_q;
+  tag_t              tag_prod_q;
+  logic [       1:0] class_low;
+  logic [       1:0] class_high;
+
+  always_comb begin
+    case (index_q)
+      3'd4:    {side_high, side_low} = {winner_q[1], winner_q[0]};
+      3'd5:    {side_high, side_low} = {winner_q[3], winner_q[2]};
+      3'd6:    {side_high, side_low} = {winner_q[5], winner_q[4]};
+      default: {side_high, side_low} = {index_q[1:0], 1'b1, index_q[1:0], 1'b0};
+    endcase
+  end
+
+  assign class_low  = rank_class(member_q[side_low], cost[side_low], gain[side_low]);
+  assign class_high = rank_class(member_q[side_high], cost[side_high], gain[side_high]);
+
+  always_comb begin
+    op_x             = '0;
+    op_y             = '0;
+    op_code          = '0;
+    tag              = '0;
+    tag.kind         = kind_q;
+    tag.index        = index_q;
+    tag.low          = side_low;
+    tag.high         = side_high;
+    tag.class_above  = class_high > class_low;
+    tag.class_both   = (class_high == 2'd2) && (class_low == 2'd2);
+    tag.neg_low      = gain[side_low][GRAD_W-1];
+    tag.neg_high     = gain[side_high][GRAD_W-1];
+    case (kind_q)
+      KIND_GAIN: begin
+        op_x     = magnitude(gain[index_q]);
+        op_y     = MUL_W'(over_q[index_q]);
+        tag.neg  = gain[index_q][GRAD_W-1];
+      end
+      KIND_COST: begin
+        op_x = MUL_W'(cost[index_q]);
+        op_y = MUL_W'(over_q[index_q]);
+      end
+      // |y| of one side times q of the other, the higher index's gain first
+      KIND_RANK1: begin
+        op_x = magnitude(gain[side_high]);
+        op_y = MUL_W'(cost[side_low]);
+      end
+      KIND_RANK2: begin
+        op_x = magnitude(gain[side_low]);
+        op_y = MUL_W'(cost[side_high]);
+      end
+      KIND_BAND: begin
+        op_x = c_scaled_q;
+        op_y = cfg_dead_band;
+      end
+      KIND_LEFT: begin
+        op_x    = magnitude(grad_t_filt[index_q]);
+        op_y    = c_scaled_q;
+        tag.neg = grad_t_filt[index_q][GRAD_W-1];
+      end
+      KIND_RIGHT: begin
+        op_x = g_scaled_q;
+        op_y = MUL_W'(grad_p_filt[index_q]);
+      end
+      KIND_FREE: begin
+        op_code = (base[index_q] > f_lo) ? base[index_q] - f_lo : '0;
+        op_x    = MUL_W'(cost[index_q]);
+        op_y    = MUL_W'(op_code);
+      end
+      KIND_MIN: begin
+        op_code = (target0_q[best] > base[best]) ? target0_q[best] - base[best] : '0;
+        op_x    = MUL_W'(cost[best]);
+        op_y    = MUL_W'(op_code);
+      end
+      default: tag = '0;
+    endcase
+  end
+
+  assign en_operand = en_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_x_q    <= '0;
+      op_y_q    <= '0;
+      tag_sel_q <= '0;
     end else if (en_operand) begin
-      op_en_q <= op_en && !abort;
-      op_x_q  <= op_x;
-      op_y_q  <= op_y;
+      op_x_q    <= abort ? '0 : op_x;
+      op_y_q    <= abort ? '0 : op_y;
+      tag_sel_q <= abort ? '0 : tag;
+    end
+  end
+
+  // The tag of the product, two slots after the select
+  assign en_tag = en_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_mid_q  <= '0;
+      tag_prod_q <= '0;
+    end else if (en_tag) begin
+      tag_mid_q  <= abort ? '0 : tag_sel_q;
+      tag_prod_q <= abort ? '0 : tag_mid_q;
     end
   end
 
   // The multiplier ORs these operands into the others, so they are zero
   // outside the unit's own slots
-  assign mul_en = op_en_q && post_on;
+  assign mul_en = post_on && (tag_sel_q.kind != KIND_NONE);
   assign mul_x  = mul_en ? op_x_q : '0;
   assign mul_y  = mul_en ? op_y_q : '0;
 
-  // ==========================================================================
-  // Crossing gain: positive and negative terms apart, products of slots 10 to 17
-  // ==========================================================================
-  // Each sign keeps its own sum, and the sign only enables one of them, so
-  // no sign fans out into an adder. The difference is taken at slot 18.
-  localparam int unsigned HALF_W = SUM_W - 1;
+  kind_t seen;
+  idx_t  seen_index;
 
-  logic  [HALF_W-1:0] gain_pos_q;
-  logic  [HALF_W-1:0] gain_neg_q;
-  logic               gain_neg_next_q;
-  gsum_t              gain_sum_q;
-  logic               en_gain_pos;
-  logic               en_gain_neg;
-  logic               en_gain_sign;
-  logic [CLUSTER_IDX_W-1:0] sign_cluster;
+  assign seen       = post_on ? tag_prod_q.kind : KIND_NONE;
+  assign seen_index = tag_prod_q.index;
 
-  // The sign of the product seen in the next slot
-  assign sign_cluster  = CLUSTER_IDX_W'(slot - SLOT_W'(9));
-  assign en_gain_sign  = in_post(post_on, slot, SLOT_W'(9), SLOT_W'(16));
+  // ==========================================================================
+  // Crossing gain: products of slots 10 to 17
+  // ==========================================================================
+  // Each sign keeps its own sum, and the tag's sign only enables one of them,
+  // so no sign fans out into an adder. The difference is taken at slot 18.
+  localparam int unsigned HALF_W = SUM_W - 2;
+
+  logic [HALF_W-1:0] gain_pos_q;
+  logic [HALF_W-1:0] gain_neg_q;
+  gsum_t             gain_sum_q;
+  logic              en_gain_pos;
+  logic              en_gain_neg;
+  logic              en_gain_clear;
+
   assign en_gain_clear = at_post(post_on, slot, SLOT_W'(9));
-  assign en_gain_add   = in_post(post_on, slot, SLOT_W'(10), SLOT_W'(17));
-  assign en_gain_pos   = en_gain_clear || (en_gain_add && !gain_neg_next_q);
-  assign en_gain_neg   = en_gain_clear || (en_gain_add && gain_neg_next_q);
+  assign en_gain_pos   = en_gain_clear || ((seen == KIND_GAIN) && !tag_prod_q.neg);
+  assign en_gain_neg   = en_gain_clear || ((seen == KIND_GAIN) && tag_prod_q.neg);
   assign en_gain       = at_post(post_on, slot, SLOT_W'(18));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_neg_next_q <= 1'b0;
-    end else if (en_gain_sign) begin
-      gain_neg_next_q <= gain[sign_cluster][GRAD_W-1];
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_pos_q <= '0;
     end else if (en_gain_pos) begin
-      gain_pos_q <= en_gain_clear ? '0 : gain_pos_q + HALF_W'(product);
+      gain_pos_q <= en_gain_clear ? '0 : gain_pos_q + HALF_W'(product[PART_W-1:0]);
     end
   end
 
@@ -500,7 +548,7 @@ module lyr_climb_cross
     if (!rst_n) begin
       gain_neg_q <= '0;
     end else if (en_gain_neg) begin
-      gain_neg_q <= en_gain_clear ? '0 : gain_neg_q + HALF_W'(product);
+      gain_neg_q <= en_gain_clear ? '0 : gain_neg_q + HALF_W'(product[PART_W-1:0]);
     end
   end
 
@@ -508,7 +556,7 @@ module lyr_climb_cross
     if (!rst_n) begin
       gain_sum_q <= '0;
     end else if (en_gain) begin
-      gain_sum_q <= gsum_t'({1'b0, gain_pos_q}) - gsum_t'({1'b0, gain_neg_q});
+      gain_sum_q <= gsum_t'({2'b00, gain_pos_q}) - gsum_t'({2'b00, gain_neg_q});
     end
   end
 
@@ -554,18 +602,19 @@ module lyr_climb_cross
   end
 
   // ==========================================================================
-  // Predicted cost C_X: products of slots 22 to 29
+  // Predicted cost C_X: D_R at slot 21, then the products of slots 22 to 29
   // ==========================================================================
   logic [CX_W-1:0] cost_sum_q;
 
-  assign en_cost = in_post(post_on, slot, SLOT_COST + SLOT_W'(2), SLOT_COST + SLOT_W'(9));
+  assign en_cost_load = at_post(post_on, slot, SLOT_W'(21));
+  assign en_cost      = en_cost_load || (seen == KIND_COST);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cost_sum_q <= '0;
     end else if (en_cost) begin
-      cost_sum_q <= ((slot == SLOT_COST + SLOT_W'(2)) ? CX_W'(rail_cost) : cost_sum_q) +
-                    CX_W'(product);
+      cost_sum_q <= en_cost_load ? CX_W'(rail_cost) :
+                                   cost_sum_q + CX_W'(product[PART_W-1:0]);
     end
   end
 
@@ -614,38 +663,22 @@ module lyr_climb_cross
   // Ranking: the first product of a match waits for the second
   // ==========================================================================
   logic [PROD_W-1:0] rank_first_q;
-  logic [       3:0] match_seen;
-  logic [1:0][CLUSTER_IDX_W-1:0] seen_sides;
   logic              challenger_wins;
-  logic              en_rank_first;
-  logic [1:0]        class_low;
-  logic [1:0]        class_high;
-  logic              neg_low;
-  logic              neg_high;
-  logic              ratio_higher;
+  logic              ratio_above;
 
-  // Products are seen two slots after their operands
-  assign match_seen    = match_at(slot - SLOT_W'(2));
-  assign seen_sides    = sides(match_seen[2:0], winner_q[MATCHES-2:0]);
-  assign en_rank_first = post_on && match_seen[3] && !second_of(slot - SLOT_W'(2));
-  assign en_rank       = post_on && match_seen[3] && second_of(slot - SLOT_W'(2));
+  assign en_rank_first = (seen == KIND_RANK1);
+  assign en_rank       = (seen == KIND_RANK2);
 
-  // The first product is |y_high|·q_low, the second |y_low|·q_high, and the
-  // higher index wins when y_high·q_low > y_low·q_high
-  assign class_low  = rank_class(member_q[seen_sides[0]], cost[seen_sides[0]], gain[seen_sides[0]]);
-  assign class_high = rank_class(member_q[seen_sides[1]], cost[seen_sides[1]], gain[seen_sides[1]]);
-  assign neg_low    = gain[seen_sides[0]][GRAD_W-1];
-  assign neg_high   = gain[seen_sides[1]][GRAD_W-1];
-
+  // The first product is |y_high|·q_low and the second |y_low|·q_high, and
+  // the higher index wins on a ratio when y_high·q_low > y_low·q_high
   always_comb begin
-    case ({neg_high, neg_low})
-      2'b00:   ratio_higher = rank_first_q > product;
-      2'b01:   ratio_higher = (rank_first_q != '0) || (product != '0);
-      2'b10:   ratio_higher = 1'b0;
-      default: ratio_higher = rank_first_q < product;
+    case ({tag_prod_q.neg_high, tag_prod_q.neg_low})
+      2'b00:   ratio_above = rank_first_q > product;
+      2'b01:   ratio_above = (rank_first_q != '0) || (product != '0);
+      2'b10:   ratio_above = 1'b0;
+      default: ratio_above = rank_first_q < product;
     endcase
-    challenger_wins = (class_high > class_low) ||
-                      ((class_high == 2'd2) && (class_low == 2'd2) && ratio_higher);
+    challenger_wins = tag_prod_q.class_above || (tag_prod_q.class_both && ratio_above);
   end
 
   always_ff @(posedge clk) begin
@@ -660,20 +693,17 @@ module lyr_climb_cross
     if (!rst_n) begin
       winner_q <= '0;
     end else if (en_rank) begin
-      winner_q[match_seen[2:0]] <= challenger_wins ? seen_sides[1] : seen_sides[0];
+      winner_q[seen_index] <= challenger_wins ? tag_prod_q.high : tag_prod_q.low;
     end
   end
 
   // ==========================================================================
   // Poorer clusters: D·C' at slot 40, then each cluster's two products
   // ==========================================================================
-  logic [       PROD_W-1:0] band_q;
-  lhs_t                     lhs_q;
-  logic [ NUM_CLUSTERS-1:0] poorer_q;
-  logic [ NUM_CLUSTERS-1:0] eligible;
-  logic [              4:0] poorer_seen;
-  logic [CLUSTER_IDX_W-1:0] poorer_cluster;
-  logic                     en_band_product;
+  logic [    PROD_W-1:0] band_q;
+  lhs_t                  lhs_q;
+  logic [NUM_CLUSTERS-1:0] poorer_q;
+  logic [NUM_CLUSTERS-1:0] eligible;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -681,12 +711,9 @@ module lyr_climb_cross
     end
   end
 
-  assign poorer_seen     = poorer_at(slot - SLOT_W'(2));
-  assign poorer_cluster  = poorer_seen[2:0];
-  assign en_band_product = at_post(post_on, slot, SLOT_BAND + SLOT_W'(2));
-  assign en_band         = en_band_product;
-  assign en_lhs          = post_on && poorer_seen[4] && !poorer_seen[3];
-  assign en_poorer       = post_on && poorer_seen[4] && poorer_seen[3];
+  assign en_band   = (seen == KIND_BAND);
+  assign en_lhs    = (seen == KIND_LEFT);
+  assign en_poorer = (seen == KIND_RIGHT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -701,11 +728,9 @@ module lyr_climb_cross
     if (!rst_n) begin
       lhs_q <= '0;
     end else if (en_lhs) begin
-      if (grad_t_filt[poorer_cluster][GRAD_W-1]) begin
-        lhs_q <= lhs_t'({1'b0, band_q}) - lhs_t'({1'b0, product});
-      end else begin
-        lhs_q <= lhs_t'({1'b0, band_q}) + lhs_t'({1'b0, product});
-      end
+      lhs_q <= lhs_t'({1'b0, band_q}) +
+               (lhs_t'({1'b0, product}) ^ {LHS_W{tag_prod_q.neg}}) +
+               lhs_t'(tag_prod_q.neg);
     end
   end
 
@@ -713,36 +738,56 @@ module lyr_climb_cross
     if (!rst_n) begin
       poorer_q <= '0;
     end else if (en_poorer) begin
-      poorer_q[poorer_cluster] <= eligible[poorer_cluster] && (lhs_q < lhs_t'({1'b0, product}));
+      poorer_q[seen_index] <= eligible[seen_index] && (lhs_q < lhs_t'({1'b0, product}));
     end
   end
 
   // ==========================================================================
-  // Fit: H − D_R at slot 60, plus what the poorer clusters free, against the
-  // best member's step at slot 69
+  // Fit: H − D_R at slot 59, what the poorer clusters free from slot 61, and
+  // the best member's step at slot 69
   // ==========================================================================
-  acc_t                     room_q;
-  logic [CLUSTER_IDX_W-1:0] free_cluster;
-  logic                     counted;
-  logic                     fits;
+  // H − D_R is held to [−2^26, 2^23] before the sums: F is below 2^26 and
+  // the best member's step below 2^23, so the verdict is the same and the
+  // sums stay 28 bits wide.
+  localparam int unsigned ROOM_W = 28;
 
-  assign free_cluster = CLUSTER_IDX_W'(slot - SLOT_FREE - SLOT_W'(2));
-  assign counted      = poorer_q[free_cluster] && (free_cluster != best);
-  assign en_room      = at_post(post_on, slot, SLOT_ROOM);
-  assign en_free      = in_post(post_on, slot, SLOT_FREE + SLOT_W'(2), SLOT_FREE + SLOT_W'(9));
-  assign fits         = room_q >= acc_t'({1'b0, product});
+  typedef logic signed [ROOM_W-1:0] room_t;
 
-  assign en_room_sum = en_room || (en_free && counted);
+  acc_t                  spare_q;
+  room_t                 room_q;
+  room_t                 spare_held;
+  logic                  counted;
+  logic                  fits;
+
+  assign en_spare    = at_post(post_on, slot, SLOT_ROOM - SLOT_W'(1));
+  assign en_room     = at_post(post_on, slot, SLOT_ROOM);
+  assign counted     = (seen == KIND_FREE) && poorer_q[seen_index] && (seen_index != best);
+  assign en_room_sum = en_room || counted;
+  assign fits        = room_q >= room_t'({1'b0, product[PART_W-1:0]});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_q <= '0;
+    end else if (en_spare) begin
+      spare_q <= acc_t'(headroom) - acc_t'({1'b0, rail_cost});
+    end
+  end
+
+  always_comb begin
+    if (spare_q > acc_t'(ROOM_HIGH)) begin
+      spare_held = room_t'(ROOM_HIGH);
+    end else if (spare_q < -acc_t'(ROOM_LOW)) begin
+      spare_held = -room_t'(ROOM_LOW);
+    end else begin
+      spare_held = room_t'(spare_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room_q <= '0;
     end else if (en_room_sum) begin
-      if (en_room) begin
-        room_q <= acc_t'(headroom) - acc_t'({1'b0, rail_cost});
-      end else begin
-        room_q <= room_q + acc_t'({1'b0, product});
-      end
+      room_q <= en_room ? spare_held : room_q + room_t'({1'b0, product[PART_W-1:0]});
     end
   end
 
@@ -754,7 +799,7 @@ module lyr_climb_cross
   logic        [NUM_CLUSTERS-1:0] parked_now_q;
   logic                           taken_up;
 
-  assign en_clamp = at_post(post_on, slot, SLOT_FIT);
+  assign en_clamp = (seen == KIND_MIN);
   assign taken_up = pass_up_q && (effic || fits);
 
   always_ff @(posedge clk) begin

@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
-    parameter int unsigned BUDGET_GROUPS = 60,
+    parameter int unsigned BUDGET_GROUPS = 62,
     parameter int unsigned PAIR_GROUPS   = 7,
     parameter int unsigned MUL_W         = 16
 ) (
@@ -115,19 +115,21 @@ module lyr_climb_sva
   // cost, allowed, latest, weight, headroom, gain, compare, λ tests, crossing
   // decision and clamp, level target, rise flag, level top, level sum, level
   // entry, level left, level rest, rest product, chosen level, spread sums,
-  // spread, spread times δ, level decode, next gain sign, level select,
-  // full-step cost, asks, largest ask and headroom for λ, current limit and
-  // latest current times n, current room, room times voltage, current term,
-  // pair's mean current and present current times n, then the crossing's
-  // operands, positive and negative gain sums, cost, scale, scaled gain and
-  // cost, first ranking product, match winners, band product, poorer test
-  // sum, poorer flags, fit room and the running largest ask
+  // spread, spread times δ, level decode, crossing product decode, level
+  // select, full-step cost, asks, largest ask and headroom for λ, current
+  // limit and latest current times n, current room, room times voltage,
+  // current term, pair's mean current and present current times n, then the
+  // crossing's operands and tag, the tag's two later stages, positive and
+  // negative gain sums, cost, scale, scaled gain and cost, first ranking
+  // product, match winners, band product, poorer test sum, poorer flags,
+  // headroom less the rail step, fit room and the running largest ask
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 73, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 1, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
+      8, 7, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
-      1 + 2 * MUL_W, 27, 27, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 34, NUM_CLUSTERS, 35, 24
+      2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 34, NUM_CLUSTERS, 35,
+      28, 24
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -538,6 +540,7 @@ bind lyr_climb lyr_climb_sva u_sva (
     .budget_en({
       u_budget.en_ask_top,
       u_budget.u_cross.en_room_sum,
+      u_budget.u_cross.en_spare,
       u_budget.u_cross.en_poorer,
       u_budget.u_cross.en_lhs,
       u_budget.u_cross.en_band,
@@ -548,6 +551,7 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_cross.en_cost,
       u_budget.u_cross.en_gain_neg,
       u_budget.u_cross.en_gain_pos,
+      u_budget.u_cross.en_tag,
       u_budget.u_cross.en_operand,
       u_budget.u_headroom.en_current_present,
       u_budget.u_headroom.en_current_pair,
@@ -559,7 +563,7 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.en_price,
       u_budget.u_level.en_full_sum,
       u_budget.u_level.en_level_select,
-      u_budget.u_cross.en_gain_sign,
+      u_budget.u_cross.en_decode,
       u_budget.u_level.en_decode,
       u_budget.u_delta.en_spread_delta,
       u_budget.u_delta.en_spread,
