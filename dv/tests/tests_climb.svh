@@ -238,6 +238,14 @@ task automatic clb_check_links();
   clb_compare("pair count", u_dut.climb_bus.pair_count, clb_model.pairs);
   clb_compare("discard count", u_dut.stat_bus.pair_discard_count, clb_model.discard_count);
 
+  // Price strobe to the limiter
+  clb_compare("running", u_dut.climb_bus.running, clb_model.running);
+  clb_compare("price valid", u_dut.climb_bus.price_valid, clb_model.price_valid);
+  if (clb_model.price_valid) begin
+    clb_compare("asks", u_dut.climb_bus.asks, clb_model.asks);
+    clb_compare("headroom to λ", $signed(u_dut.climb_bus.room), clb_model.room);
+  end
+
   ev = u_dut.event_bus.ev_climb;
   if (clb_event_due) begin
     if (ev.valid !== 1'b1 || ev.code !== clb_event_code || ev.index !== clb_event_index ||
