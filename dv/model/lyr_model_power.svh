@@ -19,6 +19,8 @@ class power_config;
   int lambda_shift;
   int lambda_min;
   int lambda_max;
+  int lambda_span;
+  int lambda_move;
   int step_shift;
   int step_max;
   int rise_us;
@@ -44,9 +46,11 @@ class power_config;
     shift[2]     = 8;
     ilimit       = 'hFFF;
     iguard       = 0;
-    lambda_shift = 4;
+    lambda_shift = 3;
     lambda_min   = 0;
     lambda_max   = 'hFFFF;
+    lambda_span  = 3;
+    lambda_move  = 'h80;
     step_shift   = 4;
     step_max     = 8;
     rise_us      = 4;
@@ -70,6 +74,8 @@ class power_config;
     other.lambda_shift = lambda_shift;
     other.lambda_min   = lambda_min;
     other.lambda_max   = lambda_max;
+    other.lambda_span  = lambda_span;
+    other.lambda_move  = lambda_move;
     other.step_shift   = step_shift;
     other.step_max     = step_max;
     other.rise_us      = rise_us;
@@ -105,6 +111,10 @@ class power_config;
 
   function bit [31:0] lambda_range_word();
     return {lambda_max[15:0], lambda_min[15:0]};
+  endfunction
+
+  function bit [31:0] lambda_adapt_word();
+    return {lambda_move[15:0], 12'h0, lambda_span[3:0]};
   endfunction
 
   function bit [31:0] ceil_cfg_word();
@@ -155,15 +165,30 @@ class power_model;
   int          i_filt;
   int          headroom;
   int          tightest;
-  int          i_headroom;
   int          lambda;
-  int          lambda_base;
-  longint      lambda_error;
-  int          lambda_shift_taken;
-  int          lambda_low_taken;
-  int          lambda_high_taken;
-  int          lambda_wait;
-  bit          lambda_hold_seen;
+  int          lambda_strobes;
+  int          lambda_drops;
+
+  // Sign history of λ's error
+  int          extra_shift;
+  bit          last_negative;
+  bit          sign_valid;
+  bit          history_clear_due;
+  int          move_extra;
+
+  // Strobe taken in cycle S, and its move formed in S + 1
+  bit          taken_valid;
+  longint      taken_error;
+  longint      taken_ask_max;
+  int          taken_shift;
+  int          taken_span;
+  int          taken_bound;
+  int          taken_low;
+  int          taken_high;
+  bit          move_valid;
+  longint      move_value;
+  int          move_low;
+  int          move_high;
 
   // Ceiling channels: three windows and the current
   int          overshoot      [4];
@@ -181,6 +206,7 @@ class power_model;
   bit          climbing;
   bit          price_valid;
   int          price_asks;
+  int          price_ask_max;
   int          price_room;
   int          ceiling_wait;
   int          ceiling;
@@ -242,6 +268,7 @@ class power_model;
     climbing       = 1'b0;
     price_valid    = 1'b0;
     price_asks     = 0;
+    price_ask_max  = 0;
     price_room     = 0;
     ceiling_wait   = 0;
     ceiling        = NO_LIMIT;
@@ -257,13 +284,13 @@ class power_model;
     i_count        = 0;
     i_filt         = 0;
     lambda         = 0;
-    lambda_base    = 0;
-    lambda_error   = 0;
-    lambda_shift_taken = 0;
-    lambda_low_taken   = 0;
-    lambda_high_taken  = 0;
-    lambda_wait    = 0;
-    lambda_hold_seen = 1'b0;
+    lambda_strobes = 0;
+    lambda_drops   = 0;
+    taken_valid    = 1'b0;
+    move_valid     = 1'b0;
+    history_clear_due = 1'b0;
+    move_extra     = 0;
+    clear_history();
     enabled        = 1'b0;
     commit_waiting = 1'b0;
     cfg            = new();
@@ -280,6 +307,8 @@ class power_model;
     enabled = value;
     if (!enabled) begin
       lambda = cfg.lambda_min;
+      clear_history();
+      drop_strobes();
       release_ceiling();
     end
   endfunction
@@ -359,8 +388,9 @@ class power_model;
 
     update_lambda();
     if (epoch_tick && commit_waiting) begin
-      cfg            = staged;
-      commit_waiting = 1'b0;
+      cfg               = staged;
+      commit_waiting    = 1'b0;
+      history_clear_due = 1'b1;
       restart_windows();
     end
 
@@ -433,7 +463,6 @@ class power_model;
         tightest = w;
       end
     end
-    i_headroom = cfg.ilimit - i_filt;
   endfunction
 
   // The power of the commit's own microsecond opens the new interval
@@ -478,38 +507,100 @@ class power_model;
     ceiling_wait = HELD_DELAY;
   endfunction
 
-  // The lower clamp is applied first, so an empty range gives LAMBDA_MAX
-  static function int lambda_next(int base, longint error_value, int shift, int low, int high);
-    longint next;
-    next = longint'(base) + (error_value >>> shift);
-    if (next < longint'(low)) next = longint'(low);
-    if (next > longint'(high)) next = longint'(high);
-    return int'(next);
+  // Move of one strobe: the error shifted by the base and extra shifts,
+  // within ±bound unless the bound is 0
+  static function longint lambda_move(longint error_value, int shift, int bound);
+    longint move;
+    move = error_value >>> shift;
+    if (bound != 0) begin
+      if (move > longint'(bound)) move = longint'(bound);
+      if (move < -longint'(bound)) move = -longint'(bound);
+    end
+    return move;
   endfunction
 
-  // λ moves three cycles after the climber's price strobe, by the asks less
-  // the headroom. While the climber does not run it follows LAMBDA_MIN from
-  // the next cycle, and a pending move is dropped.
+  // The lower clamp is applied first, so an empty range gives LAMBDA_MAX
+  static function int lambda_clamp(longint value, int low, int high);
+    if (value < longint'(low)) value = longint'(low);
+    if (value > longint'(high)) value = longint'(high);
+    return int'(value);
+  endfunction
+
+  static function longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Extra shift after an error: 0 past the largest single ask, one more on a
+  // sign change, one less on a repeat, unchanged with no valid sign
+  static function int next_extra_shift(longint error_value, longint ask_max, int extra,
+                                       bit negative, bit valid, int span);
+    if (magnitude(error_value) > ask_max) return 0;
+    if (!valid) return extra;
+    if ((error_value < 0) != negative) return (extra + 1 > span) ? span : extra + 1;
+    return (extra > 0) ? extra - 1 : 0;
+  endfunction
+
+  function void clear_history();
+    extra_shift   = 0;
+    last_negative = 1'b0;
+    sign_valid    = 1'b0;
+  endfunction
+
+  function void drop_strobes();
+    if (taken_valid || move_valid) lambda_drops++;
+    taken_valid = 1'b0;
+    move_valid  = 1'b0;
+  endfunction
+
+  // One cycle of λ. A strobe is taken with the settings of its cycle S, reads
+  // and writes the sign history in S + 1 and loads λ at the end of S + 2. A
+  // held cycle sets λ to LAMBDA_MIN, clears the history and drops every
+  // strobe in flight. The commit's clear lands at the end of E + 1 and
+  // overrides that cycle's history update.
   function void update_lambda();
-    if (lambda_hold_seen || !enabled) begin
-      lambda      = cfg.lambda_min;
-      lambda_wait = 0;
-    end else if (lambda_wait > 0) begin
-      lambda_wait--;
-      if (lambda_wait == 0) begin
-        lambda = lambda_next(lambda_base, lambda_error, lambda_shift_taken, lambda_low_taken,
-                             lambda_high_taken);
+    bit held;
+    int extra;
+    held = !climbing || !enabled;
+
+    if (held) begin
+      lambda = cfg.lambda_min;
+      drop_strobes();
+      clear_history();
+    end else begin
+      if (move_valid) begin
+        lambda     = lambda_clamp(longint'(lambda) + move_value, move_low, move_high);
+        move_valid = 1'b0;
+      end
+      if (taken_valid) begin
+        extra = next_extra_shift(taken_error, taken_ask_max, extra_shift, last_negative,
+                                 sign_valid, taken_span);
+        last_negative = (taken_error < 0);
+        sign_valid    = 1'b1;
+        extra_shift   = extra;
+        move_extra    = extra;
+        move_value    = lambda_move(taken_error, taken_shift + extra, taken_bound);
+        move_low      = taken_low;
+        move_high     = taken_high;
+        move_valid    = 1'b1;
+        taken_valid   = 1'b0;
+      end
+      if (price_valid) begin
+        lambda_strobes++;
+        taken_error   = longint'(price_asks) - longint'(price_room);
+        taken_ask_max = longint'(price_ask_max);
+        taken_shift   = cfg.lambda_shift;
+        taken_span    = cfg.lambda_span;
+        taken_bound   = cfg.lambda_move;
+        taken_low     = cfg.lambda_min;
+        taken_high    = cfg.lambda_max;
+        taken_valid   = 1'b1;
       end
     end
-    if (price_valid && climbing && enabled) begin
-      lambda_base        = lambda;
-      lambda_error       = longint'(price_asks) - longint'(price_room);
-      lambda_shift_taken = cfg.lambda_shift;
-      lambda_low_taken   = cfg.lambda_min;
-      lambda_high_taken  = cfg.lambda_max;
-      lambda_wait        = 3;
+
+    if (history_clear_due) begin
+      clear_history();
+      history_clear_due = 1'b0;
     end
-    lambda_hold_seen = !climbing;
   endfunction
 
   // Over and hot flags of the four channels for this microsecond

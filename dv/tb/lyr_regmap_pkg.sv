@@ -115,9 +115,10 @@ package lyr_regmap_pkg;
   localparam addr_t ADDR_PROXY_LEAK = 16'h1C4;
   localparam addr_t ADDR_PROXY_DYN = 16'h1C8;
   localparam addr_t ADDR_CLIMB_CFG3 = 16'h1CC;
+  localparam addr_t ADDR_LAMBDA_ADAPT = 16'h1D0;
 
   localparam addr_t SH_FIRST = ADDR_MODE;
-  localparam addr_t SH_LAST = ADDR_CLIMB_CFG3;
+  localparam addr_t SH_LAST = ADDR_LAMBDA_ADAPT;
 
   // --------------------------------------------------------------------------
   // Tables
@@ -259,7 +260,7 @@ package lyr_regmap_pkg;
   localparam int unsigned TIMEBASE_CPU_LSB = 0;
   localparam int unsigned TIMEBASE_EPOCH_LSB = 16;
 
-  // THERM_CFG, PROXY_LEAK, PROXY_DYN and CLIMB_CFG3
+  // THERM_CFG, PROXY_LEAK, PROXY_DYN, CLIMB_CFG3 and LAMBDA_ADAPT
   localparam logic [31:0] THERM_CFG_RESET = 32'h43FF_4010;
   localparam logic [31:0] THERM_CFG_MASK = 32'hF3FF_F3FF;
   localparam int unsigned THERM_CFG_STEP_CODES_LSB = 12;
@@ -278,6 +279,9 @@ package lyr_regmap_pkg;
 
   localparam logic [31:0] CLIMB_CFG3_RESET = 32'h0000_0004;
   localparam logic [31:0] CLIMB_CFG3_MASK = 32'h0000_000F;
+
+  localparam logic [31:0] LAMBDA_ADAPT_RESET = 32'h0080_0003;
+  localparam logic [31:0] LAMBDA_ADAPT_MASK = 32'hFFFF_000F;
 
   // Read-only words of the droop, thermal, climber and proxy units
   localparam logic [31:0] DROOP_STATUS_MASK = 32'h0000_FFFF;

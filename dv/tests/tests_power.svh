@@ -58,6 +58,7 @@ int     pwr_ceiling_checks;
 int     pwr_max_total;
 int     pwr_mismatches;
 longint pwr_commit_cycle;
+bit     pwr_lambda_every_cycle;
 event   pwr_us_done;
 
 initial begin
@@ -80,6 +81,7 @@ initial begin
   pwr_max_total        = 0;
   pwr_mismatches       = 0;
   pwr_commit_cycle     = -1;
+  pwr_lambda_every_cycle = 1'b0;
 end
 
 // While the compute rail is stale the limiter takes the proxy's rail
@@ -185,7 +187,6 @@ task automatic pwr_check_limiter();
   end
   pwr_compare("i_filt", u_dut.limit_bus.i_filt, pwr_model.i_filt);
   pwr_compare("headroom", $signed(u_dut.limit_bus.headroom), pwr_model.headroom);
-  pwr_compare("current headroom", $signed(u_dut.limit_bus.i_headroom), pwr_model.i_headroom);
   pwr_compare("lambda", u_dut.limit_bus.lambda, pwr_model.lambda);
   for (int r = 0; r < NUM_RAILS; r++) begin
     pwr_compare($sformatf("rail %0d stale", r), u_dut.telem_bus.stale[r], pwr_model.stale[r]);
@@ -241,11 +242,16 @@ always @(posedge clk) begin
                                u_dut.telem_bus.oc_active, pwr_model.oc_active));
       end
     end
+    if (pwr_lambda_every_cycle && int'(u_dut.limit_bus.lambda) != pwr_model.lambda) begin
+      pwr_mismatch($sformatf("lambda %0d in cycle %0d, model %0d", u_dut.limit_bus.lambda,
+                             cycle_count, pwr_model.lambda));
+    end
     commit_before = pwr_model.commit_waiting;
     pwr_model.highest_held = pwr_highest_held();
     pwr_model.climbing     = (u_dut.climb_bus.running === 1'b1);
     pwr_model.price_valid  = (u_dut.climb_bus.price_valid === 1'b1);
     pwr_model.price_asks   = int'(u_dut.climb_bus.asks);
+    pwr_model.price_ask_max = int'(u_dut.climb_bus.ask_max);
     pwr_model.price_room   = int'($signed(u_dut.climb_bus.room));
     pwr_model.clock(us_tick, epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (commit_before && !pwr_model.commit_waiting) begin
@@ -346,6 +352,7 @@ task automatic pwr_write_limits(input power_config cfg);
   apb_write_ok(ADDR_ILIMIT, cfg.ilimit_word());
   apb_write_ok(ADDR_LAMBDA_CFG, 32'(cfg.lambda_shift));
   apb_write_ok(ADDR_LAMBDA_RANGE, cfg.lambda_range_word());
+  apb_write_ok(ADDR_LAMBDA_ADAPT, cfg.lambda_adapt_word());
   apb_write_ok(ADDR_CEIL_CFG, cfg.ceil_cfg_word());
 endtask
 
@@ -1188,30 +1195,36 @@ task automatic test_lambda_idle_floor();
 endtask
 
 // λ at the climber's price strobe. The climber's links to the limiter are
-// forced: strobes with random asks and headroom, some of which drive λ into
-// either clamp, one strobe with the running flag dropped two cycles later,
-// and an empty range. The model reads the forced links like the real ones.
+// forced and the model reads them like the real ones. λ is compared with the
+// model in every cycle, so each move must be seen from S + 3 exactly. The
+// test also predicts the extra shift and the move of chosen strobes by its
+// own arithmetic.
 bit                  pwr_price_running;
 bit                  pwr_price_valid;
 logic [PWR_W+1:0]    pwr_price_asks;
+logic [PWR_W+1:0]    pwr_price_ask_max;
 logic signed [PWR_W+2:0] pwr_price_room;
 
 initial begin
   pwr_price_running = 1'b0;
   pwr_price_valid   = 1'b0;
   pwr_price_asks    = '0;
+  pwr_price_ask_max = '0;
   pwr_price_room    = '0;
 end
 
 // The links move on falling edges, half a cycle clear of the edge at which
-// the limiter samples them, and the caller stays on rising edges
-task automatic pwr_price_strobe(input int asks_value, input int room_value);
+// the limiter samples them, and the caller stays on rising edges. The strobe
+// cycle S is the cycle in which the task is called.
+task automatic pwr_price_strobe(input int asks_value, input int room_value,
+                                input int ask_max_value = (1 << (PWR_W + 2)) - 1);
   fork
     begin
       @(negedge clk);
-      pwr_price_asks  = (PWR_W + 2)'(asks_value);
-      pwr_price_room  = (PWR_W + 3)'(room_value);
-      pwr_price_valid = 1'b1;
+      pwr_price_asks    = (PWR_W + 2)'(asks_value);
+      pwr_price_ask_max = (PWR_W + 2)'(ask_max_value);
+      pwr_price_room    = (PWR_W + 3)'(room_value);
+      pwr_price_valid   = 1'b1;
       @(negedge clk);
       pwr_price_valid = 1'b0;
     end
@@ -1229,18 +1242,75 @@ task automatic pwr_price_run(input bit value);
   @(posedge clk);
 endtask
 
+// One strobe whose move the test predicts: the extra shift the move must use
+// and the value λ must take at S + 3, one cycle after λ still holds its old
+// value at S + 2. Values are read at falling edges, clear of the monitor.
+task automatic pwr_strobe_expect(input string what, input int asks_value, input int room_value,
+                                 input int ask_max_value, input int shift, input int extra,
+                                 input power_config settings);
+  int     before;
+  int     expected;
+  longint error_value;
+  before      = int'(u_dut.limit_bus.lambda);
+  error_value = longint'(asks_value) - longint'(room_value);
+  expected    = power_model::lambda_clamp(longint'(before) +
+                                          power_model::lambda_move(error_value, shift + extra,
+                                                                   settings.lambda_move),
+                                          settings.lambda_min, settings.lambda_max);
+  pwr_price_strobe(asks_value, room_value, ask_max_value);
+  @(negedge clk);
+  if (pwr_model.move_extra != extra) begin
+    error($sformatf("%s: extra shift %0d in the model, expected %0d", what, pwr_model.move_extra,
+                    extra));
+  end
+  if (int'(u_dut.limit_bus.lambda) != before) begin
+    error($sformatf("%s: lambda moved to %0d before S + 3", what, u_dut.limit_bus.lambda));
+  end
+  @(negedge clk);
+  if (int'(u_dut.limit_bus.lambda) != expected) begin
+    error($sformatf("%s: error %0d from lambda %0d gives %0d, expected %0d", what, error_value,
+                    before, u_dut.limit_bus.lambda, expected));
+  end
+  wait_cycles(4);
+endtask
+
+// Cycle of the next epoch tick, from two ticks seen in a row; returns in the
+// cycle after the second
+task automatic pwr_epoch_period(output longint period, output longint next_tick);
+  longint first;
+  pwr_wait_epoch_edge();
+  first = cycle_count;
+  pwr_wait_epoch_edge();
+  period    = cycle_count - first;
+  next_tick = cycle_count + period;
+endtask
+
+task automatic pwr_wait_epoch_edge();
+  do @(posedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+endtask
+
+task automatic pwr_wait_until(input longint count);
+  while (cycle_count < count) @(posedge clk);
+endtask
+
 task automatic test_lambda_price_strobe();
   power_config settings;
+  power_config slow;
   int          at_max;
   int          at_min;
-  int          expected;
-  int          lambda_before;
+  int          bounded;
+  int          resets;
+  int          at_span;
+  longint      period;
+  longint      tick;
 
   pwr_setup("dv/tests/cases/pwr_steady.scn");
   pwr_wait_us(200);
 
   settings              = pwr_cfg.copy();
   settings.lambda_shift = 3;
+  settings.lambda_span  = 3;
+  settings.lambda_move  = 96;
   settings.lambda_min   = 'h0010;
   settings.lambda_max   = 'h0800;
   pwr_commit(settings);
@@ -1249,47 +1319,141 @@ task automatic test_lambda_price_strobe();
   force u_dut.climb_bus.running     = pwr_price_running;
   force u_dut.climb_bus.price_valid = pwr_price_valid;
   force u_dut.climb_bus.asks        = pwr_price_asks;
+  force u_dut.climb_bus.ask_max     = pwr_price_ask_max;
   force u_dut.climb_bus.room        = pwr_price_room;
+  pwr_lambda_every_cycle = 1'b1;
   pwr_price_run(1'b1);
   wait_cycles(4);
   pwr_expect_lambda('h0010, "floor on entering a climbing mode");
 
-  at_max = 0;
-  at_min = 0;
-  for (int k = 0; k < 40; k++) begin
+  // Random strobes: errors past and within the largest single ask, moves past
+  // the bound and both clamps
+  at_max  = 0;
+  at_min  = 0;
+  bounded = 0;
+  resets  = 0;
+  at_span = 0;
+  for (int k = 0; k < 80; k++) begin
     int asks_value;
     int room_value;
-    asks_value = (k % 7 == 0) ? 0 : $urandom_range(4000);
-    room_value = $signed($urandom_range(6000)) - 2000;
+    int ask_max_value;
+    asks_value    = (k % 7 == 0) ? 0 : $urandom_range(4000);
+    room_value    = $signed($urandom_range(6000)) - 2000;
+    ask_max_value = $urandom_range(3) == 0 ? $urandom_range(200) : $urandom_range(6000);
     if (k == 20) asks_value = (1 << (PWR_W + 2)) - 1;
     if (k == 21) room_value = (1 << (PWR_W + 2)) - 1;
-    lambda_before = pwr_model.lambda;
-    expected = power_model::lambda_next(lambda_before, longint'(asks_value) - longint'(room_value),
-                                        settings.lambda_shift, settings.lambda_min,
-                                        settings.lambda_max);
-    pwr_price_strobe(asks_value, room_value);
-    wait_cycles(6);
-    if (int'(u_dut.limit_bus.lambda) != expected) begin
-      error($sformatf("strobe %0d, asks %0d headroom %0d: lambda %0d, expected %0d", k,
-                      asks_value, room_value, u_dut.limit_bus.lambda, expected));
-    end
-    if (expected == settings.lambda_max) at_max++;
-    if (expected == settings.lambda_min) at_min++;
+    if (k == 22) room_value = -((1 << (PWR_W + 2)) - 1);
+    pwr_price_strobe(asks_value, room_value, ask_max_value);
+    wait_cycles(2);
+    if (pwr_model.lambda == settings.lambda_max) at_max++;
+    if (pwr_model.lambda == settings.lambda_min) at_min++;
+    if (power_model::magnitude(longint'(asks_value) - longint'(room_value)) > ask_max_value) resets++;
+    if (power_model::magnitude(power_model::lambda_move(longint'(asks_value) - longint'(room_value),
+                                                        settings.lambda_shift + pwr_model.extra_shift,
+                                                        0)) > settings.lambda_move) bounded++;
+    if (pwr_model.extra_shift == settings.lambda_span) at_span++;
     wait_cycles($urandom_range(30, 5));
   end
-  note($sformatf("lambda at the upper clamp after %0d strobes, at the floor after %0d", at_max,
-                 at_min));
+  note($sformatf("lambda at the upper clamp after %0d strobes, at the floor after %0d, %0d moves bounded, %0d full-rate resets, %0d at the span",
+                 at_max, at_min, bounded, resets, at_span));
   if (at_max == 0 || at_min == 0) error("lambda reached neither clamp");
+  if (bounded == 0 || resets == 0 || at_span == 0) error("a rule of the move was not exercised");
 
-  // The running flag drops while a strobe is in the pipeline
-  pwr_price_strobe(3000, -3000);
+  // A relay about a settled λ: each sign change adds one to the shift up to
+  // the span, each repeat takes one off, and an error past the largest ask
+  // returns to full rate
   pwr_price_run(1'b0);
-  wait_cycles(6);
-  pwr_expect_lambda('h0010, "climber stopped behind a strobe");
-  if (int'(u_dut.limit_bus.lambda) != settings.lambda_min) error("strobe not dropped at a stop");
+  wait_cycles(2);
+  pwr_price_run(1'b1);
+  wait_cycles(4);
+  pwr_strobe_expect("first after re-entry", 600, 0, 4000, 3, 0, settings);
+  pwr_strobe_expect("relay 1", 0, 500, 4000, 3, 1, settings);
+  pwr_strobe_expect("relay 2", 500, 0, 4000, 3, 2, settings);
+  pwr_strobe_expect("relay 3", 0, 500, 4000, 3, 3, settings);
+  pwr_strobe_expect("relay at the span", 500, 0, 4000, 3, 3, settings);
+  pwr_strobe_expect("repeat 1", 500, 0, 4000, 3, 2, settings);
+  pwr_strobe_expect("repeat 2", 400, 0, 4000, 3, 1, settings);
+  pwr_strobe_expect("sign change", 0, 400, 4000, 3, 2, settings);
+  pwr_strobe_expect("past the largest ask", 0, 400, 399, 3, 0, settings);
+  pwr_strobe_expect("error equal to the largest ask", 399, 0, 399, 3, 1, settings);
+  pwr_strobe_expect("bounded up", 3000, 0, 4000, 3, 0, settings);
+  pwr_strobe_expect("bounded down", 0, 3000, 4000, 3, 1, settings);
+  pwr_strobe_expect("zero error", 0, 0, 0, 3, 2, settings);
+
+  // Commits around a strobe. Two sign changes leave an extra shift of 2, and a
+  // commit that raises LAMBDA_SHIFT to 5 lands at epoch tick E with a strobe
+  // of the other sign at S = E + offset. A strobe up to E moves with the old
+  // shift and the history it finds, the one at E + 1 with the new shift and a
+  // clear history. Every history is clear after E + 1, so the next strobe of
+  // the same sign moves at the new full rate.
+  slow              = settings.copy();
+  slow.lambda_shift = 5;
+  slow.lambda_move  = 0;
+  for (int offset = -2; offset <= 1; offset++) begin
+    power_config before_commit;
+    power_config after_commit;
+    before_commit = (offset % 2 == 0) ? settings : slow;
+    after_commit  = (offset % 2 == 0) ? slow : settings;
+    pwr_price_run(1'b0);
+    wait_cycles(2);
+    pwr_price_run(1'b1);
+    wait_cycles(4);
+    pwr_strobe_expect($sformatf("offset %0d, first", offset), 200, 0, 4000,
+                      before_commit.lambda_shift, 0, before_commit);
+    pwr_strobe_expect($sformatf("offset %0d, second", offset), 0, 200, 4000,
+                      before_commit.lambda_shift, 1, before_commit);
+    pwr_strobe_expect($sformatf("offset %0d, third", offset), 200, 0, 4000,
+                      before_commit.lambda_shift, 2, before_commit);
+    pwr_epoch_period(period, tick);
+    pwr_write_limits(after_commit);
+    pwr_model.stage(after_commit);
+    apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+    pwr_wait_until(tick + offset - 1);
+    if (offset <= 0) begin
+      pwr_strobe_expect($sformatf("offset %0d, at the commit", offset), 0, 200, 4000,
+                        before_commit.lambda_shift, 3, before_commit);
+    end else begin
+      pwr_strobe_expect($sformatf("offset %0d, at the commit", offset), 0, 200, 4000,
+                        after_commit.lambda_shift, 0, after_commit);
+    end
+    if (pwr_commit_cycle != tick) begin
+      error($sformatf("offset %0d: commit made in cycle %0d, expected %0d", offset,
+                      pwr_commit_cycle, tick));
+    end
+    if (pwr_model.sign_valid != (offset == 1)) begin
+      error($sformatf("offset %0d: sign history %0s after the commit", offset,
+                      pwr_model.sign_valid ? "valid" : "clear"));
+    end
+    pwr_strobe_expect($sformatf("offset %0d, after the commit", offset), 0, 200, 4000,
+                      after_commit.lambda_shift, 0, after_commit);
+  end
+
+  // The running flag drops while a strobe is in the pipeline, from S + 1 or
+  // from S + 2. The strobe is dropped and the next one moves at full rate.
+  settings.lambda_move = 0;
+  pwr_commit(settings);
+  for (int late = 0; late < 2; late++) begin
+    pwr_price_run(1'b1);
+    wait_cycles(4);
+    pwr_strobe_expect($sformatf("ahead of a stop %0d", late), 200, 0, 4000, 3, 0, settings);
+    pwr_strobe_expect($sformatf("sign change ahead of a stop %0d", late), 0, 200, 4000, 3, 1,
+                      settings);
+    fork
+      pwr_price_strobe(3000, -3000);
+      begin
+        repeat (late + 1) @(posedge clk);
+        pwr_price_run(1'b0);
+      end
+    join
+    wait_cycles(6);
+    pwr_expect_lambda('h0010, "climber stopped behind a strobe");
+    if (pwr_model.sign_valid) error("sign history kept through a stop");
+  end
+  pwr_price_run(1'b1);
+  wait_cycles(4);
+  pwr_strobe_expect("first after the stop", 0, -3000, 4000, 3, 0, settings);
 
   // Empty range while running collapses onto LAMBDA_MAX
-  pwr_price_run(1'b1);
   settings.lambda_min = 'h0900;
   pwr_commit(settings);
   wait_cycles(4);
@@ -1300,10 +1464,14 @@ task automatic test_lambda_price_strobe();
   pwr_price_run(1'b0);
   wait_cycles(4);
   pwr_wait_us(40);
+  pwr_lambda_every_cycle = 1'b0;
   release u_dut.climb_bus.running;
   release u_dut.climb_bus.price_valid;
   release u_dut.climb_bus.asks;
+  release u_dut.climb_bus.ask_max;
   release u_dut.climb_bus.room;
+  note($sformatf("lambda strobes %0d, dropped %0d", pwr_model.lambda_strobes,
+                 pwr_model.lambda_drops));
   pwr_finish_checks(300);
 endtask
 

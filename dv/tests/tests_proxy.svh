@@ -305,6 +305,7 @@ always @(posedge clk) begin
     prx_pwr.climbing     = (u_dut.climb_bus.running === 1'b1);
     prx_pwr.price_valid  = (u_dut.climb_bus.price_valid === 1'b1);
     prx_pwr.price_asks   = int'(u_dut.climb_bus.asks);
+    prx_pwr.price_ask_max = int'(u_dut.climb_bus.ask_max);
     prx_pwr.price_room   = int'($signed(u_dut.climb_bus.room));
     prx_pwr.clock(inputs.us_tick, inputs.epoch_tick, rail_valid, v_code, i_code, oc_alert);
     if (inputs.pwr_valid) begin
