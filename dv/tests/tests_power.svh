@@ -1248,12 +1248,12 @@ endtask
 task automatic pwr_strobe_expect(input string what, input int asks_value, input int room_value,
                                  input int ask_max_value, input int shift, input int extra,
                                  input power_config settings);
-  int     before;
+  int     old_lambda;
   int     expected;
   longint error_value;
-  before      = int'(u_dut.limit_bus.lambda);
+  old_lambda  = int'(u_dut.limit_bus.lambda);
   error_value = longint'(asks_value) - longint'(room_value);
-  expected    = power_model::lambda_clamp(longint'(before) +
+  expected    = power_model::lambda_clamp(longint'(old_lambda) +
                                           power_model::lambda_move(error_value, shift + extra,
                                                                    settings.lambda_move),
                                           settings.lambda_min, settings.lambda_max);
@@ -1263,13 +1263,13 @@ task automatic pwr_strobe_expect(input string what, input int asks_value, input 
     error($sformatf("%s: extra shift %0d in the model, expected %0d", what, pwr_model.move_extra,
                     extra));
   end
-  if (int'(u_dut.limit_bus.lambda) != before) begin
+  if (int'(u_dut.limit_bus.lambda) != old_lambda) begin
     error($sformatf("%s: lambda moved to %0d before S + 3", what, u_dut.limit_bus.lambda));
   end
   @(negedge clk);
   if (int'(u_dut.limit_bus.lambda) != expected) begin
     error($sformatf("%s: error %0d from lambda %0d gives %0d, expected %0d", what, error_value,
-                    before, u_dut.limit_bus.lambda, expected));
+                    old_lambda, u_dut.limit_bus.lambda, expected));
   end
   wait_cycles(4);
 endtask
