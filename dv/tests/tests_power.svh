@@ -59,6 +59,7 @@ int     pwr_max_total;
 int     pwr_mismatches;
 longint pwr_commit_cycle;
 bit     pwr_lambda_every_cycle;
+int     pwr_lambda_seen;
 event   pwr_us_done;
 
 initial begin
@@ -82,6 +83,7 @@ initial begin
   pwr_mismatches       = 0;
   pwr_commit_cycle     = -1;
   pwr_lambda_every_cycle = 1'b0;
+  pwr_lambda_seen        = 0;
 end
 
 // While the compute rail is stale the limiter takes the proxy's rail
@@ -187,7 +189,7 @@ task automatic pwr_check_limiter();
   end
   pwr_compare("i_filt", u_dut.limit_bus.i_filt, pwr_model.i_filt);
   pwr_compare("headroom", $signed(u_dut.limit_bus.headroom), pwr_model.headroom);
-  pwr_compare("lambda", u_dut.limit_bus.lambda, pwr_model.lambda);
+  pwr_compare("lambda", u_dut.limit_bus.lambda, pwr_lambda_seen);
   for (int r = 0; r < NUM_RAILS; r++) begin
     pwr_compare($sformatf("rail %0d stale", r), u_dut.telem_bus.stale[r], pwr_model.stale[r]);
     pwr_compare($sformatf("rail %0d median voltage", r), u_dut.telem_bus.v_med[r],
@@ -242,6 +244,8 @@ always @(posedge clk) begin
                                u_dut.telem_bus.oc_active, pwr_model.oc_active));
       end
     end
+    // λ of this cycle, for the compare after the model has moved on
+    pwr_lambda_seen = pwr_model.lambda;
     if (pwr_lambda_every_cycle && int'(u_dut.limit_bus.lambda) != pwr_model.lambda) begin
       pwr_mismatch($sformatf("lambda %0d in cycle %0d, model %0d", u_dut.limit_bus.lambda,
                              cycle_count, pwr_model.lambda));
@@ -1300,7 +1304,6 @@ task automatic test_lambda_price_strobe();
   int          at_min;
   int          bounded;
   int          resets;
-  int          at_span;
   longint      period;
   longint      tick;
 
@@ -1326,38 +1329,45 @@ task automatic test_lambda_price_strobe();
   wait_cycles(4);
   pwr_expect_lambda('h0010, "floor on entering a climbing mode");
 
-  // Random strobes: errors past and within the largest single ask, moves past
-  // the bound and both clamps
-  at_max  = 0;
-  at_min  = 0;
+  // Random strobes: errors past and within the largest single ask and moves
+  // past the bound, then runs of the largest errors into both clamps
   bounded = 0;
   resets  = 0;
-  at_span = 0;
-  for (int k = 0; k < 80; k++) begin
-    int asks_value;
-    int room_value;
-    int ask_max_value;
+  for (int k = 0; k < 60; k++) begin
+    int     asks_value;
+    int     room_value;
+    int     ask_max_value;
+    longint error_value;
     asks_value    = (k % 7 == 0) ? 0 : $urandom_range(4000);
     room_value    = $signed($urandom_range(6000)) - 2000;
     ask_max_value = $urandom_range(3) == 0 ? $urandom_range(200) : $urandom_range(6000);
     if (k == 20) asks_value = (1 << (PWR_W + 2)) - 1;
     if (k == 21) room_value = (1 << (PWR_W + 2)) - 1;
     if (k == 22) room_value = -((1 << (PWR_W + 2)) - 1);
+    error_value = longint'(asks_value) - longint'(room_value);
     pwr_price_strobe(asks_value, room_value, ask_max_value);
+    wait_cycles(2);
+    if (power_model::magnitude(error_value) > ask_max_value) resets++;
+    if (power_model::magnitude(error_value >>> (settings.lambda_shift + pwr_model.move_extra)) >
+        settings.lambda_move) begin
+      bounded++;
+    end
+    wait_cycles($urandom_range(30, 5));
+  end
+  at_max = 0;
+  at_min = 0;
+  for (int k = 0; k < 48; k++) begin
+    if (k < 24) pwr_price_strobe((1 << (PWR_W + 2)) - 1, -((1 << (PWR_W + 2)) - 1));
+    else pwr_price_strobe(0, (1 << (PWR_W + 2)) - 1);
     wait_cycles(2);
     if (pwr_model.lambda == settings.lambda_max) at_max++;
     if (pwr_model.lambda == settings.lambda_min) at_min++;
-    if (power_model::magnitude(longint'(asks_value) - longint'(room_value)) > ask_max_value) resets++;
-    if (power_model::magnitude(power_model::lambda_move(longint'(asks_value) - longint'(room_value),
-                                                        settings.lambda_shift + pwr_model.extra_shift,
-                                                        0)) > settings.lambda_move) bounded++;
-    if (pwr_model.extra_shift == settings.lambda_span) at_span++;
-    wait_cycles($urandom_range(30, 5));
+    wait_cycles($urandom_range(12, 3));
   end
-  note($sformatf("lambda at the upper clamp after %0d strobes, at the floor after %0d, %0d moves bounded, %0d full-rate resets, %0d at the span",
-                 at_max, at_min, bounded, resets, at_span));
+  note($sformatf("%0d moves bounded, %0d full-rate resets, lambda at the upper clamp after %0d strobes, at the floor after %0d",
+                 bounded, resets, at_max, at_min));
   if (at_max == 0 || at_min == 0) error("lambda reached neither clamp");
-  if (bounded == 0 || resets == 0 || at_span == 0) error("a rule of the move was not exercised");
+  if (bounded == 0 || resets == 0) error("a rule of the move was not exercised");
 
   // A relay about a settled λ: each sign change adds one to the shift up to
   // the span, each repeat takes one off, and an error past the largest ask
