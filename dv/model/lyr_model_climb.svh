@@ -263,6 +263,12 @@ class climb_pair_record;
   bit       half_delta;
   bit       estimates;
   bit       crossed;
+  bit       fit_tested;
+  bit       fits;
+  int       best_member;
+  bit [7:0] poorer;
+  longint   smallest_cost;
+  longint   freed;
   int       level;
   int       final_entry;
   int       hi_fault;
@@ -300,7 +306,7 @@ class climb_model;
   localparam int REQUEST_AT    = 392;
   localparam int WAIT_FIRST    = 393;
   localparam int WAIT_LAST     = 2440;
-  localparam int END_AFTER_W   = 160;
+  localparam int END_AFTER_W   = 208;
   localparam int DIR_NONE      = 0;
   localparam int EV_DISCARD    = 'h40;
   localparam int EV_PHASE      = 'h41;
@@ -330,7 +336,9 @@ class climb_model;
 
   // Price strobe to the limiter, high in the cycle after a pair end
   bit       price_valid;
+  bit       price_formed;
   int       asks;
+  int       ask_max;
   int       room;
 
   // Event shown in the next cycle
@@ -449,6 +457,7 @@ class climb_model;
   int       crossings_up;
   int       crossings_down;
   int       refusals;
+  int       fit_refusals;
   int       budget_refusals;
   int       unused_savings;
   int       saturated_changes;
@@ -460,6 +469,7 @@ class climb_model;
   int       level_hits   [9];
   int       absent_estimates;
   int       current_limited;
+  int       silent_pairs;
   bit       trace;
 
   function new();
@@ -535,6 +545,7 @@ class climb_model;
     crossings_up  = 0;
     crossings_down = 0;
     refusals      = 0;
+    fit_refusals  = 0;
     budget_refusals = 0;
     unused_savings  = 0;
     saturated_changes = 0;
@@ -546,6 +557,7 @@ class climb_model;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
     current_limited  = 0;
+    silent_pairs     = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -645,6 +657,7 @@ class climb_model;
     est_req   = 1'b0;
     ev_valid  = 1'b0;
     price_valid = 1'b0;
+    price_formed = 1'b0;
     irq       = 1'b0;
 
     // Stop: pair, computation and any awaited estimate abandoned
@@ -1217,16 +1230,105 @@ class climb_model;
     return result;
   endfunction
 
+  // Rank class of a member by gain per cost: free gain, priced, free loss
+  function int rank_class(int c);
+    if (next_cost[c] == 0) return (next_gain[c] > 0) ? 0 : 2;
+    return 1;
+  endfunction
+
+  // Member i ranks above member j by y/q, cross-multiplied in the middle class
+  function bit ranks_above(int i, int j);
+    if (rank_class(i) != rank_class(j)) return rank_class(i) < rank_class(j);
+    if (rank_class(i) != 1) return 1'b0;
+    return longint'(next_gain[i]) * longint'(next_cost[j]) >
+           longint'(next_gain[j]) * longint'(next_cost[i]);
+  endfunction
+
+  // A crossing up that passed its λ test could fit when the headroom and the
+  // power that the poorer clusters could free from their bases down to F_LO
+  // cover its smallest cost, the rail change and the best member's full step
+  function bit crossing_fits(bit [7:0] members, longint gain, longint cost, longint rail_change);
+    int     best;
+    int     shift;
+    longint gain_scaled;
+    longint cost_scaled;
+    longint smallest;
+    longint freed;
+    longint rate;
+    bit [7:0] poorer;
+
+    best = -1;
+    for (int c = 0; c < 8; c++) begin
+      if (members[c] && (best < 0 || ranks_above(c, best))) best = c;
+    end
+    smallest = rail_change +
+               longint'(next_cost[best]) * longint'(max_int(0, target[best] - base[best]));
+
+    shift       = msb(gain | cost) - 15;
+    if (shift < 0) shift = 0;
+    gain_scaled = gain >> shift;
+    cost_scaled = cost >> shift;
+
+    poorer = 0;
+    freed  = 0;
+    for (int p = 0; p < 8; p++) begin
+      if (p == best || !kept[p] || !elastic[p] || next_gp[p] <= 0) continue;
+      rate = longint'(next_gt[p]) * cost_scaled + longint'(job_cfg.dead_band) * cost_scaled;
+      if (rate < gain_scaled * longint'(next_gp[p])) begin
+        poorer[p] = 1'b1;
+        freed += longint'(next_cost[p]) * longint'(max_int(0, base[p] - job_cfg.f_lo));
+      end
+    end
+
+    record.fit_tested    = 1'b1;
+    record.best_member   = best;
+    record.poorer        = poorer;
+    record.smallest_cost = smallest;
+    record.freed         = freed;
+    record.fits          = (headroom + freed >= smallest);
+    return record.fits;
+  endfunction
+
+  // Headroom from the window limits, the present power and the present
+  // current, the last left out while compute telemetry is stale
+  function void form_headroom(int n);
+    longint a_term;
+    longint b_term;
+    longint c_term;
+    longint limit_n;
+    longint latest_n;
+    longint pair_n;
+    longint room_n;
+    longint volt_room;
+    a_term   = (job_least * n) >> job_cfg.p_shift;
+    b_term   = (job_total * n) >> job_cfg.p_shift;
+    c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
+    headroom = a_term - ((b_term > c_term) ? b_term : c_term);
+
+    limit_n   = longint'(job_ilimit) * n;
+    latest_n  = longint'(job_current) * n;
+    pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
+    if (pair_n > latest_n) latest_n = pair_n;
+    room_n    = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
+    volt_room = min_long(65535, (room_n * job_voltage) >> 8);
+    current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
+    if (!job_stale && current_term < headroom) begin
+      headroom = current_term;
+      current_limited++;
+    end
+  endfunction
+
   // Crossings and the budget level, once the estimates are in or given up
   function void decide();
     longint change;
     longint rail_change;
     longint rail_weight;
     longint gain;
-    longint a_term;
-    longint b_term;
-    longint c_term;
+    longint cost;
+    longint single;
+    longint largest;
     bit     crossed_up;
+    bit     passed;
     bit [7:0] members;
     int     e;
     int     n;
@@ -1250,18 +1352,27 @@ class climb_model;
       absent_estimates++;
     end
 
-    // Crossing up
+    form_headroom(n);
+
+    // Crossing up: its λ test, then in cap-and-climb mode whether it could fit
     if (pair_ended && full_entry > e) begin
       members = 0;
       gain    = 0;
+      cost    = rail_change;
       for (int c = 0; c < 8; c++) begin
         if (target[c] > job_cfg.entry_top(e)) begin
           members[c] = 1'b1;
           gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
+          cost += longint'(next_cost[c]) * longint'(credited(c) - job_cfg.entry_top(e));
         end
       end
-      if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
-                        (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0))) begin
+      passed = estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
+                             (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0));
+      if (passed && job_cfg.mode == 1 && !crossing_fits(members, gain, cost, rail_change)) begin
+        passed = 1'b0;
+        fit_refusals++;
+      end
+      if (passed) begin
         crossed_up = 1'b1;
         crossings_up++;
       end else begin
@@ -1296,48 +1407,25 @@ class climb_model;
       end
     end
 
-    // Headroom
-    a_term   = (job_least * n) >> job_cfg.p_shift;
-    b_term   = (job_total * n) >> job_cfg.p_shift;
-    c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
-    headroom = a_term - ((b_term > c_term) ? b_term : c_term);
-
-    // Current term, left out while compute telemetry is stale
-    begin
-      longint limit_n;
-      longint latest_n;
-      longint pair_n;
-      longint room;
-      longint volt_room;
-      limit_n   = longint'(job_ilimit) * n;
-      latest_n  = longint'(job_current) * n;
-      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
-      if (pair_n > latest_n) latest_n = pair_n;
-      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
-      volt_room = min_long(65535, (room * job_voltage) >> 8);
-      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
-      if (!job_stale && current_term < headroom) begin
-        headroom = current_term;
-        current_limited++;
-      end
-    end
-
     // Lowest level that fits
-    level = 8;
+    level   = 8;
+    largest = 0;
     for (int j = 0; j < 8; j++) begin
       int     level_entry;
-      longint room;
+      longint room_left;
       level_cost = 0;
       for (int c = 0; c < 8; c++) begin
         targets[c] = target_at(c, j);
-        level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+        single     = longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+        level_cost += single;
+        if (j == 0 && single > largest) largest = single;
       end
       if (j == 0) full_cost = level_cost;
       if (level_cost > headroom) continue;
       level_entry = entry_of_top(targets, hi_fault);
       if (crossed_up && level_entry > e) begin
-        room = min_long(headroom - level_cost, 65535);
-        if (room * longint'(job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e)) <
+        room_left = min_long(headroom - level_cost, 65535);
+        if (room_left * longint'(job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e)) <
             rail_change * longint'(job_cfg.entry_vcode(level_entry) - job_cfg.entry_vcode(e))) begin
           continue;
         end
@@ -1364,12 +1452,16 @@ class climb_model;
     record.final_entry = entry_of_top(targets, hi_fault);
     if (crossed_up && record.final_entry <= e) budget_refusals++;
 
-    // Asks and headroom for λ: the full step, with the rail change of a
-    // crossing that passed its λ test
-    asks = int'(min_long(full_cost + ((crossed_up && job_cfg.mode == 1) ? rail_change : 0),
-                         (1 << 20) - 1));
-    room = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
-                (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
+    // Asks, the largest single ask and the headroom for λ: the full step,
+    // with the rail change of a crossing that passed both tests
+    if (crossed_up && job_cfg.mode == 1) begin
+      full_cost += rail_change;
+      if (rail_change > largest) largest = rail_change;
+    end
+    asks    = int'(min_long(full_cost, (1 << 20) - 1));
+    ask_max = int'(min_long(largest, (1 << 20) - 1));
+    room    = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
+                   (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
 
     record.parked     = next_parked;
     record.budget_cut = next_budget_cut;
@@ -1434,9 +1526,11 @@ class climb_model;
         last_dir[c] = DIR_NONE;
       end
     end
-    parked     = next_parked;
-    budget_cut = next_budget_cut;
-    price_valid = pair_ended;
+    parked       = next_parked;
+    budget_cut   = next_budget_cut;
+    price_formed = pair_ended;
+    price_valid  = pair_ended && kept != 0;
+    if (pair_ended && kept == 0) silent_pairs++;
 
     if (pair_ended) begin
       if (pairs < 'hFFFF) pairs++;

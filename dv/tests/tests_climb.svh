@@ -240,8 +240,9 @@ task automatic clb_check_links();
   // Price strobe to the limiter
   clb_compare("running", u_dut.climb_bus.running, clb_model.running);
   clb_compare("price valid", u_dut.climb_bus.price_valid, clb_model.price_valid);
-  if (clb_model.price_valid) begin
+  if (clb_model.price_formed) begin
     clb_compare("asks", u_dut.climb_bus.asks, clb_model.asks);
+    clb_compare("largest ask", u_dut.climb_bus.ask_max, clb_model.ask_max);
     clb_compare("headroom to λ", $signed(u_dut.climb_bus.room), clb_model.room);
   end
 

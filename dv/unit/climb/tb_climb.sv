@@ -494,8 +494,9 @@ module tb_climb;
     compare("budget cut", climb_bus.budget_cut, model.budget_cut);
     compare("running", climb_bus.running, model.running);
     compare("price valid", climb_bus.price_valid, model.price_valid);
-    if (model.price_valid) begin
+    if (model.price_formed) begin
       compare("asks", climb_bus.asks, model.asks);
+      compare("largest ask", climb_bus.ask_max, model.ask_max);
       compare("headroom to λ", $signed(climb_bus.room), model.room);
     end
     compare("estimate request", proxy_bus.est_req, model.est_req);
@@ -560,6 +561,11 @@ module tb_climb;
                    record.estimates, record.est_rail[0], record.est_rail[1], record.crossed,
                    record.parked, record.level, record.headroom, record.cost, record.half_delta,
                    record.rail_out);
+          if (record.fit_tested) begin
+            $display("  fit best %0d poorer %02h smallest %0d freed %0d fits %0b",
+                     record.best_member, record.poorer, record.smallest_cost, record.freed,
+                     record.fits);
+          end
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
                      c, record.base_before[c], record.base_after[c], record.dir_filt[c],
@@ -1441,6 +1447,8 @@ module tb_climb;
                    model.absent_estimates));
     note($sformatf("%0d pairs left out for the rail, %0d for unequal sample counts", model.rail_outs,
                    model.sample_outs));
+    note($sformatf("%0d crossings up refused for want of a fit, %0d pairs with no kept cluster",
+                   model.fit_refusals, model.silent_pairs));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
