@@ -205,7 +205,6 @@ function automatic void clb_sample_inputs();
   clb_in.limit_ceiling = int'(u_dut.limit_bus.ceiling);
   clb_in.ceil_active   = (u_dut.limit_bus.ceil_active === 1'b1);
   clb_in.headroom      = int'($signed(u_dut.limit_bus.headroom));
-  clb_in.i_headroom    = int'($signed(u_dut.limit_bus.i_headroom));
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);
@@ -237,6 +236,15 @@ task automatic clb_check_links();
   clb_compare("pair active", u_dut.climb_bus.pair_active, clb_model.pair_active);
   clb_compare("pair count", u_dut.climb_bus.pair_count, clb_model.pairs);
   clb_compare("discard count", u_dut.stat_bus.pair_discard_count, clb_model.discard_count);
+
+  // Price strobe to the limiter
+  clb_compare("running", u_dut.climb_bus.running, clb_model.running);
+  clb_compare("price valid", u_dut.climb_bus.price_valid, clb_model.price_valid);
+  if (clb_model.price_formed) begin
+    clb_compare("asks", u_dut.climb_bus.asks, clb_model.asks);
+    clb_compare("largest ask", u_dut.climb_bus.ask_max, clb_model.ask_max);
+    clb_compare("headroom to λ", $signed(u_dut.climb_bus.room), clb_model.room);
+  end
 
   ev = u_dut.event_bus.ev_climb;
   if (clb_event_due) begin

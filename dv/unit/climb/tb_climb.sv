@@ -92,7 +92,6 @@ module tb_climb;
   int          oc_code;
   int          lambda_value;
   int          headroom_value;
-  int          i_headroom_value;
   int          voltage_value;
   int          current_value;
   bit          stale_value;
@@ -225,7 +224,6 @@ module tb_climb;
     limit_bus.ceil_active <= (ceiling_value != 255);
     limit_bus.lambda     <= lambda_t'(lambda_value);
     limit_bus.headroom   <= headroom_t'(headroom_value);
-    limit_bus.i_headroom <= (SAMPLE_W+1)'(i_headroom_value);
     telem_bus.oc_active  <= oc_value;
     telem_bus.oc_ceiling <= fcode_t'(oc_code);
     telem_bus.v_med[RAIL_COMPUTE] <= sample_t'(voltage_value);
@@ -469,7 +467,6 @@ module tb_climb;
     inputs.limit_ceiling = int'(limit_bus.ceiling);
     inputs.ceil_active   = limit_bus.ceil_active;
     inputs.headroom      = int'($signed(limit_bus.headroom));
-    inputs.i_headroom    = int'($signed(limit_bus.i_headroom));
     inputs.oc_active     = telem_bus.oc_active;
     inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
     inputs.lambda        = int'(limit_bus.lambda);
@@ -497,8 +494,9 @@ module tb_climb;
     compare("budget cut", climb_bus.budget_cut, model.budget_cut);
     compare("running", climb_bus.running, model.running);
     compare("price valid", climb_bus.price_valid, model.price_valid);
-    if (model.price_valid) begin
+    if (model.price_formed) begin
       compare("asks", climb_bus.asks, model.asks);
+      compare("largest ask", climb_bus.ask_max, model.ask_max);
       compare("headroom to λ", $signed(climb_bus.room), model.room);
     end
     compare("estimate request", proxy_bus.est_req, model.est_req);
@@ -563,6 +561,11 @@ module tb_climb;
                    record.estimates, record.est_rail[0], record.est_rail[1], record.crossed,
                    record.parked, record.level, record.headroom, record.cost, record.half_delta,
                    record.rail_out);
+          if (record.fit_tested) begin
+            $display("  fit best %0d poorer %02h smallest %0d freed %0d fits %0b",
+                     record.best_member, record.poorer, record.smallest_cost, record.freed,
+                     record.fits);
+          end
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
                      c, record.base_before[c], record.base_after[c], record.dir_filt[c],
@@ -1282,7 +1285,6 @@ module tb_climb;
             default: lambda_value = $urandom_range(65535);
           endcase
           headroom_value   = int'($urandom_range(4000)) - 1000;
-          i_headroom_value = int'($urandom_range(400)) - 100;
         end
         1: ceiling_value = $urandom_range(3) == 0 ? 255 : 64 + $urandom_range(190);
         2: therm_value[$urandom_range(7)] = $urandom_range(1) ? 255 : 64 + $urandom_range(190);
@@ -1445,6 +1447,8 @@ module tb_climb;
                    model.absent_estimates));
     note($sformatf("%0d pairs left out for the rail, %0d for unequal sample counts", model.rail_outs,
                    model.sample_outs));
+    note($sformatf("%0d crossings up refused for want of a fit, %0d pairs with no kept cluster",
+                   model.fit_refusals, model.silent_pairs));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1489,7 +1493,6 @@ module tb_climb;
     oc_code        = 255;
     lambda_value   = 0;
     headroom_value = 1000;
-    i_headroom_value = 100;
     voltage_value  = 2400;
     current_value  = 1500;
     stale_value    = 1'b1;
