@@ -83,11 +83,7 @@ module lyr_climb_cross
   localparam int unsigned CX_W      = 27;
   localparam int unsigned NORM_W    = 4;
   localparam int unsigned PART_W    = 23;
-  localparam int unsigned LHS_W     = PROD_W + 2;
-  localparam int unsigned ACC_W     = HEAD_W + 1;
   localparam int unsigned MATCHES   = NUM_CLUSTERS - 1;
-  localparam int unsigned ROOM_HIGH = 1 << PART_W;
-  localparam int unsigned ROOM_LOW  = 1 << (PART_W + 3);
 
   localparam logic [SLOT_W-1:0] SLOT_GAIN    = SLOT_W'(8);
   localparam logic [SLOT_W-1:0] SLOT_COMPARE = SLOT_W'(19);
@@ -98,20 +94,12 @@ module lyr_climb_cross
   localparam logic [SLOT_W-1:0] SLOT_SCALE   = SLOT_W'(31);
   localparam logic [SLOT_W-1:0] SLOT_BAND    = SLOT_W'(38);
   localparam logic [SLOT_W-1:0] SLOT_FREE    = SLOT_W'(59);
-  localparam logic [SLOT_W-1:0] SLOT_ROOM    = SLOT_W'(60);
   localparam logic [SLOT_W-1:0] SLOT_MIN     = SLOT_W'(67);
   // verilog_format: on
 
   typedef logic signed [SUM_W-1:0] gsum_t;
-  typedef logic signed [LHS_W-1:0] lhs_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
 
   // Register enables
-  logic en_target0;
-  logic en_top0;
-  logic en_cand;
-  logic en_members;
-  logic en_est;
   logic en_decode;
   logic en_operand;
   logic en_tag;
@@ -122,14 +110,6 @@ module lyr_climb_cross
   logic en_cost;
   logic en_norm;
   logic en_scale;
-  logic en_rank_first;
-  logic en_rank;
-  logic en_band;
-  logic en_lhs;
-  logic en_poorer;
-  logic en_spare;
-  logic en_room;
-  logic en_room_sum;
   logic en_clamp;
 
   function automatic logic at_post(input logic on, input logic [SLOT_W-1:0] count,
@@ -145,103 +125,42 @@ module lyr_climb_cross
   // Set-up: full-step targets, the entry they need, the estimate request
   // ==========================================================================
   fcode_t [NUM_CLUSTERS-1:0] target0_q;
-  fcode_t                    top0_q;
-  logic   [    VF_IDX_W-1:0] need_q;
   logic                      cand_up_q;
   logic                      cand_down_q;
   logic   [NUM_CLUSTERS-1:0] member_q;
   fcode_t [NUM_CLUSTERS-1:0] over_q;
-  logic                      est_req_q;
-  vcode_t [             1:0] est_vcode_q;
-  logic   [             7:0] need_rise_v_q;
-  fcode_t                    top0;
 
-  assign en_target0 = prep_on && (prep_count == 3'd0);
-  assign en_top0    = prep_on && (prep_count == 3'd1);
-  assign en_cand    = prep_on && (prep_count == 3'd2);
-  assign en_members = prep_on && (prep_count == 3'd3);
-  assign en_est     = en_members || est_req_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      target0_q <= '0;
-    end else if (en_target0) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        target0_q[c] <= target(base[c], move[c], 4'd0, top[c], FCODE_MAX, f_lo);
-      end
-    end
-  end
-
-  fcode_t target0_max;
-
-  assign target0_max = max_of_eight(target0_q);
-  assign top0        = (target0_max > held_top) ? target0_max : held_top;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      top0_q <= '0;
-    end else if (en_top0) begin
-      top0_q <= top0;
-    end
-  end
-
-  // Entry of the full step and the second estimate code
-  logic [VF_IDX_W-1:0] need_now;
-  logic [VF_IDX_W-1:0] second_entry;
-
-  assign need_now     = entry_of(top0_q, usable, top_entry, vf);
-  assign second_entry = (need_q > entry) ? need_q : entry_zero ? '0 : entry - VF_IDX_W'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      need_q <= '0;
-    end else if (en_cand) begin
-      need_q <= need_now;
-    end
-  end
-
-  // The request follows the entry search by a cycle, and the proxy takes the
-  // codes in the cycle of the pulse
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      est_vcode_q <= '0;
-      est_req_q   <= 1'b0;
-    end else if (en_est) begin
-      if (en_members) begin
-        est_vcode_q[0] <= guarded(entry_vcode, guard);
-        est_vcode_q[1] <= guarded(vf[second_entry].vcode, guard);
-      end
-      est_req_q <= en_members && !abort;
-    end
-  end
-
-  // Crossing candidates and the codes each member moves past the entry edge
-  fcode_t edge_code;
-  logic   up_now;
-
-  assign up_now    = need_q > entry;
-  assign edge_code = up_now ? entry_top : entry_below;
-
-  // A crossing up opens every code of the entry it needs to its members, so
-  // each is credited up to that entry's top or its own, whichever is lower.
-  // Crediting only this pair's step priced a crossing below a poorer
-  // cluster's own ratio, and the two waited on each other.
-  fcode_t [NUM_CLUSTERS-1:0] gained;
-  fcode_t                    need_top;
-
-  assign need_top = vf[need_q].fcode;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      gained[c] = target0_q[c];
-      if (up_now) begin
-        gained[c] = (top[c] < need_top) ? top[c] : need_top;
-        if (gained[c] < target0_q[c]) begin
-          gained[c] = target0_q[c];
-        end
-      end
-    end
-  end
+  lyr_climb_target u_target (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .abort      (abort),
+      .pair_valid (pair_valid),
+      .prep_on    (prep_on),
+      .prep_count (prep_count),
+      .effic      (effic),
+      .vf         (vf),
+      .guard      (guard),
+      .f_lo       (f_lo),
+      .top        (top),
+      .held_top   (held_top),
+      .usable     (usable),
+      .top_entry  (top_entry),
+      .base       (base),
+      .move       (move),
+      .entry      (entry),
+      .entry_top  (entry_top),
+      .entry_below(entry_below),
+      .entry_vcode(entry_vcode),
+      .entry_zero (entry_zero),
+      .est_req    (est_req),
+      .est_vcode  (est_vcode),
+      .target0    (target0_q),
+      .cand_up    (cand_up_q),
+      .cand_down  (cand_down_q),
+      .member     (member_q),
+      .over       (over_q),
+      .need_rise_v(need_rise_v)
+  );
 
   // Own down verdicts of this pair. A crossing down moves the top entry only
   // when every cluster in it steps down by its own rule, because the rail
@@ -253,29 +172,6 @@ module lyr_climb_cross
       going_down[c] = kept[c] && move[c][CLIMB_MOVE_W-1];
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cand_up_q     <= 1'b0;
-      cand_down_q   <= 1'b0;
-      member_q      <= '0;
-      over_q        <= '0;
-      need_rise_v_q <= '0;
-    end else if (en_members) begin
-      need_rise_v_q <= vf[need_q].vcode - entry_vcode;
-      cand_up_q <= pair_valid && up_now;
-      cand_down_q <= pair_valid && !effic && (need_q == entry) && !entry_zero &&
-                     (held_top <= entry_below);
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        member_q[c] <= target0_q[c] > edge_code;
-        over_q[c]   <= (target0_q[c] > edge_code) ? gained[c] - edge_code : '0;
-      end
-    end
-  end
-
-  assign est_req     = est_req_q;
-  assign est_vcode   = est_vcode_q;
-  assign need_rise_v = need_rise_v_q;
 
   // ==========================================================================
   // Products after the estimates: decode, operands and tags
@@ -660,136 +556,44 @@ module lyr_climb_cross
   end
 
   // ==========================================================================
-  // Ranking: the first product of a match waits for the second
+  // Best member, poorer clusters and the fit
   // ==========================================================================
-  logic [PROD_W-1:0] rank_first_q;
-  logic              challenger_wins;
-  logic              ratio_above;
+  logic fits;
 
-  assign en_rank_first = (seen == KIND_RANK1);
-  assign en_rank       = (seen == KIND_RANK2);
-
-  // The first product is |y_high|·q_low and the second |y_low|·q_high, and
-  // the higher index wins on a ratio when y_high·q_low > y_low·q_high
-  always_comb begin
-    case ({tag_prod_q.neg_high, tag_prod_q.neg_low})
-      2'b00:   ratio_above = rank_first_q > product;
-      2'b01:   ratio_above = (rank_first_q != '0) || (product != '0);
-      2'b10:   ratio_above = 1'b0;
-      default: ratio_above = rank_first_q < product;
-    endcase
-    challenger_wins = tag_prod_q.class_above || (tag_prod_q.class_both && ratio_above);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rank_first_q <= '0;
-    end else if (en_rank_first) begin
-      rank_first_q <= product;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      winner_q <= '0;
-    end else if (en_rank) begin
-      winner_q[seen_index] <= challenger_wins ? tag_prod_q.high : tag_prod_q.low;
-    end
-  end
-
-  // ==========================================================================
-  // Poorer clusters: D·C' at slot 40, then each cluster's two products
-  // ==========================================================================
-  logic [    PROD_W-1:0] band_q;
-  lhs_t                  lhs_q;
-  logic [NUM_CLUSTERS-1:0] poorer_q;
-  logic [NUM_CLUSTERS-1:0] eligible;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      eligible[c] = kept[c] && elastic[c] && !grad_p_filt[c][GRAD_W-1] && (grad_p_filt[c] != '0);
-    end
-  end
-
-  assign en_band   = (seen == KIND_BAND);
-  assign en_lhs    = (seen == KIND_LEFT);
-  assign en_poorer = (seen == KIND_RIGHT);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      band_q <= '0;
-    end else if (en_band) begin
-      band_q <= product;
-    end
-  end
-
-  // G_T·C' + D·C', with the sign of G_T applied to its product
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lhs_q <= '0;
-    end else if (en_lhs) begin
-      lhs_q <= lhs_t'({1'b0, band_q}) +
-               (lhs_t'({1'b0, product}) ^ {LHS_W{tag_prod_q.neg}}) +
-               lhs_t'(tag_prod_q.neg);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      poorer_q <= '0;
-    end else if (en_poorer) begin
-      poorer_q[seen_index] <= eligible[seen_index] && (lhs_q < lhs_t'({1'b0, product}));
-    end
-  end
-
-  // ==========================================================================
-  // Fit: H − D_R at slot 59, what the poorer clusters free from slot 61, and
-  // the best member's step at slot 69
-  // ==========================================================================
-  // H − D_R is held to [−2^26, 2^23] before the sums: F is below 2^26 and
-  // the best member's step below 2^23, so the verdict is the same and the
-  // sums stay 28 bits wide.
-  localparam int unsigned ROOM_W = 28;
-
-  typedef logic signed [ROOM_W-1:0] room_t;
-
-  acc_t                  spare_q;
-  room_t                 room_q;
-  room_t                 spare_held;
-  logic                  counted;
-  logic                  fits;
-
-  assign en_spare    = at_post(post_on, slot, SLOT_ROOM - SLOT_W'(1));
-  assign en_room     = at_post(post_on, slot, SLOT_ROOM);
-  assign counted     = (seen == KIND_FREE) && poorer_q[seen_index] && (seen_index != best);
-  assign en_room_sum = en_room || counted;
-  assign fits        = room_q >= room_t'({1'b0, product[PART_W-1:0]});
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spare_q <= '0;
-    end else if (en_spare) begin
-      spare_q <= acc_t'(headroom) - acc_t'({1'b0, rail_cost});
-    end
-  end
-
-  always_comb begin
-    if (spare_q > acc_t'(ROOM_HIGH)) begin
-      spare_held = room_t'(ROOM_HIGH);
-    end else if (spare_q < -acc_t'(ROOM_LOW)) begin
-      spare_held = -room_t'(ROOM_LOW);
-    end else begin
-      spare_held = room_t'(spare_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      room_q <= '0;
-    end else if (en_room_sum) begin
-      room_q <= en_room ? spare_held : room_q + room_t'({1'b0, product[PART_W-1:0]});
-    end
-  end
+  lyr_climb_fit #(
+      .PROD_W (PROD_W),
+      .SLOT_W (SLOT_W),
+      .HEAD_W (HEAD_W),
+      .PART_W (PART_W),
+      .MATCHES(MATCHES)
+  ) u_fit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .post_on         (post_on),
+      .slot            (slot),
+      .seen_rank_first (seen == KIND_RANK1),
+      .seen_rank       (seen == KIND_RANK2),
+      .seen_band       (seen == KIND_BAND),
+      .seen_left       (seen == KIND_LEFT),
+      .seen_right      (seen == KIND_RIGHT),
+      .seen_free       (seen == KIND_FREE),
+      .seen_index      (seen_index),
+      .seen_neg        (tag_prod_q.neg),
+      .seen_low        (tag_prod_q.low),
+      .seen_high       (tag_prod_q.high),
+      .seen_class_above(tag_prod_q.class_above),
+      .seen_class_both (tag_prod_q.class_both),
+      .seen_neg_low    (tag_prod_q.neg_low),
+      .seen_neg_high   (tag_prod_q.neg_high),
+      .product         (product),
+      .grad_p_filt     (grad_p_filt),
+      .elastic         (elastic),
+      .kept            (kept),
+      .rail_cost       (rail_cost),
+      .headroom        (headroom),
+      .winner          (winner_q),
+      .fits            (fits)
+  );
 
   // ==========================================================================
   // Decisions and clamps: slot 69

@@ -53,6 +53,8 @@ rtl/lyr_climb_level.sv
 rtl/lyr_climb_tick.sv
 rtl/lyr_climb_headroom.sv
 rtl/lyr_climb_delta.sv
+rtl/lyr_climb_target.sv
+rtl/lyr_climb_fit.sv
 rtl/lyr_climb_cross.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv

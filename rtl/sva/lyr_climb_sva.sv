@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
-    parameter int unsigned BUDGET_GROUPS = 62,
+    parameter int unsigned BUDGET_GROUPS = 64,
     parameter int unsigned PAIR_GROUPS   = 7,
     parameter int unsigned MUL_W         = 16
 ) (
@@ -121,15 +121,16 @@ module lyr_climb_sva
   // current term, pair's mean current and present current times n, then the
   // crossing's operands and tag, the tag's two later stages, positive and
   // negative gain sums, cost, scale, scaled gain and cost, first ranking
-  // product, match winners, band product, poorer test sum, poorer flags,
-  // headroom less the rail step, fit room and the running largest ask
+  // product, match winners, band product, G_T product, low part of the
+  // poorer test, headroom less the rail step, fit room, the running largest
+  // ask, poorer flags and the crossing members
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
-      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
+      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 27, 37, 49, 32,
       16, 32, 32, 64, 67, 28, 30, 2, 73, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
       8, 7, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
-      2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 34, NUM_CLUSTERS, 35,
-      28, 24
+      2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 33, 39, 35,
+      28, 24, 1 + NUM_CLUSTERS, NUM_CLUSTERS * (1 + FCODE_W)
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -482,7 +483,7 @@ bind lyr_climb lyr_climb_sva u_sva (
     .pairs(pairs_q),
     .ev_valid(ev_q.valid),
     .ev_code(ev_q.code),
-    .est_req(u_budget.u_cross.est_req_q),
+    .est_req(u_budget.u_cross.u_target.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
     .price_valid(price_valid_q),
@@ -538,14 +539,16 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
     }),
     .budget_en({
+      u_budget.u_cross.u_target.en_over,
+      u_budget.u_cross.u_fit.en_high,
       u_budget.en_ask_top,
-      u_budget.u_cross.en_room_sum,
-      u_budget.u_cross.en_spare,
-      u_budget.u_cross.en_poorer,
-      u_budget.u_cross.en_lhs,
-      u_budget.u_cross.en_band,
-      u_budget.u_cross.en_rank,
-      u_budget.u_cross.en_rank_first,
+      u_budget.u_cross.u_fit.en_room_sum,
+      u_budget.u_cross.u_fit.en_spare,
+      u_budget.u_cross.u_fit.en_low,
+      u_budget.u_cross.u_fit.en_left,
+      u_budget.u_cross.u_fit.en_band,
+      u_budget.u_cross.u_fit.en_rank,
+      u_budget.u_cross.u_fit.en_rank_first,
       u_budget.u_cross.en_scale,
       u_budget.u_cross.en_norm,
       u_budget.u_cross.en_cost,
@@ -589,11 +592,11 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_headroom.en_mean,
       u_budget.u_headroom.en_diff,
       u_budget.u_headroom.en_rail,
-      u_budget.u_cross.en_members,
-      u_budget.u_cross.en_est,
-      u_budget.u_cross.en_cand,
-      u_budget.u_cross.en_top0,
-      u_budget.u_cross.en_target0,
+      u_budget.u_cross.u_target.en_members,
+      u_budget.u_cross.u_target.en_est,
+      u_budget.u_cross.u_target.en_cand,
+      u_budget.u_cross.u_target.en_top0,
+      u_budget.u_cross.u_target.en_target0,
       u_budget.en_post,
       u_budget.en_wait,
       u_budget.en_prep,
