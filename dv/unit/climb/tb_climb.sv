@@ -1402,6 +1402,51 @@ module tb_climb;
     if (model.last_record.cost != 0) error("a step went up with the current over ILIMIT");
   endtask
 
+  // The fit of a crossing up. Clusters 0 to 3 climb cheaply and cross, and
+  // clusters 4 to 7 are poorer, so the fit turns on the headroom plus what the
+  // poorer clusters could free. The limit moves about the present power, and
+  // members change between free, priced and losing gains so that the best
+  // member is taken from each rank class.
+  task automatic test_cross_fit();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 12;
+    wait_pairs(2);
+    ceiling_value = 255;
+    for (int n = 0; n < 40; n++) begin
+      case ($urandom_range(5))
+        0: set_limits(limit_near(int'($urandom_range(1200)) - 200), 100);
+        1: set_limits(limit_near(-int'($urandom_range(600, 3000))), 50);
+        2: begin
+          int c;
+          c = $urandom_range(3);
+          set_cluster(c, ($urandom_range(1) == 0) ? 10 : 1, ($urandom_range(1) == 0) ? 1_000_000 : 300,
+                      ($urandom_range(2) == 0) ? 0 : 6 + c);
+        end
+        3: lambda_value = $urandom_range(60);
+        4: begin
+          climb           = cfg_bus.climb_cfg;
+          climb.dead_band = 16'($urandom_range(40));
+          commit(climb, cfg_bus.arb_cfg);
+        end
+        default: ceiling_value = ($urandom_range(2) == 0) ? 64 + $urandom_range(60) : 255;
+      endcase
+      wait_pairs(2 + $urandom_range(2));
+    end
+    note($sformatf("fit: %0d refused, %0d fitting only with the freed power, %0d poorer counted, best by class %0d/%0d/%0d",
+                   model.fit_refusals, model.fits_by_freed, model.poorer_counted,
+                   model.best_class_hits[0], model.best_class_hits[1], model.best_class_hits[2]));
+    expect_count("crossings refused for want of a fit", model.fit_refusals, 1);
+    expect_count("crossings that fit only with the freed power", model.fits_by_freed, 1);
+    expect_count("poorer clusters counted", model.poorer_counted, 1);
+    expect_count("best members with a priced gain", model.best_class_hits[1], 1);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1425,6 +1470,7 @@ module tb_climb;
       "climb_unit_guard_commit":   test_guard_commit();
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
       "climb_unit_current_term":   test_current_term();
+      "climb_unit_cross_fit":      test_cross_fit();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
