@@ -350,6 +350,7 @@ Offset      Name                 Type  Content
 0x1C4       PROXY_LEAK           SH    Leakage table grid
 0x1C8       PROXY_DYN            SH    Activity shift, calibration dead band
 0x1CC       CLIMB_CFG3           SH    Binary point of λ in the step rule
+0x1D0       LAMBDA_ADAPT         SH    Span of λ's shift, bound of λ's move
 0x200       (active copies)      RO    Active copy of each SH register
                                        at its offset plus 0x100
 0x300       SAFE                 TBL   Safe point
@@ -365,7 +366,7 @@ Offset      Name                 Type  Content
 ==========  ===================  ====  ==========================================
 
 The active copy of an SH register is at its offset plus 0x100 for every SH
-offset from 0x100 to 0x1CC. Offsets between 0x200 and 0x2FC that have no SH
+offset from 0x100 to 0x1D0. Offsets between 0x200 and 0x2FC that have no SH
 register at minus 0x100 are unmapped, and so are 0x0F4 to 0x0FC and 0x740 to
 0x7FC.
 
@@ -647,7 +648,7 @@ WSHIFT              7:4      SHIFT1                    2         Window 1 update
 WSHIFT              11:8     SHIFT2                    8         Window 2 update exponent
 ILIMIT              11:0     ILIMIT                    FFF       Current limit
 ILIMIT              27:16    IGUARD                    0         Current guard band
-LAMBDA_CFG          3:0      LAMBDA_SHIFT              4         Shift of λ's error
+LAMBDA_CFG          3:0      LAMBDA_SHIFT              3         Shift of λ's error
 LAMBDA_RANGE        15:0     LAMBDA_MIN                0         λ lower clamp
 LAMBDA_RANGE        31:16    LAMBDA_MAX                FFFF      λ upper clamp
 CEIL_CFG            3:0      STEP_SHIFT                4         Ceiling step shift
@@ -705,6 +706,8 @@ PROXY_LEAK          31:28    LEAK_T_SHIFT              7         Log2 of the tem
 PROXY_DYN           4:0      DYN_SHIFT                 10        Right shift of the activity sum
 PROXY_DYN           31:16    CAL_DEAD                  0         Calibration dead band
 CLIMB_CFG3          3:0      LAMBDA_SHIFT              4         Binary point of λ in the step rule
+LAMBDA_ADAPT        3:0      LAMBDA_SPAN               3         Largest extra shift of λ's error
+LAMBDA_ADAPT        31:16    LAMBDA_MOVE               80        Bound of λ's move per pair, 0 none
 ==================  =======  ========================  ========  ===================================
 
 Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
@@ -924,32 +927,68 @@ current, snapshotted at the same µs tick as the power, with the same update.
 ------------------
 
 The headroom is ``h = min over i of (LIMITi − yi)``, a signed 19-bit value,
-shown in HEADROOM. The limiter also forms the current headroom ``ILIMIT −
-i_filt``, which no unit reads. Neither enters λ. The climber forms its own
-headroom from present values (section 14.7.1).
+shown in HEADROOM. It does not enter λ. The climber forms its own headroom,
+for power and for current, from present values (section 14.7.1).
 
 λ is the climber's price of a watt. It moves only at the climber's price
 strobe, which the climber raises for one cycle *S* after each pair end
-(section 14.7.4) with its asks *A* (unsigned, 20 bits) and its headroom *H*
-(signed, 21 bits), both in budget units. In the strobe cycle the limiter takes
-the error ``e = A − H`` and the settings, and in cycle *S* + 2 it updates
+(section 14.7.5) with three values in budget units: its asks *A* (unsigned,
+20 bits), its largest single ask *M* (``climb.ask_max``, unsigned, 20 bits)
+and its headroom *H* (signed, 21 bits). The error is ``e = A − H``.
 
-``λ ← min(max(λ + (e >>> LAMBDA_SHIFT), LAMBDA_MIN), LAMBDA_MAX)``
+The size of the move adapts to the error. The limiter keeps an extra shift
+*j* (0 to LAMBDA_SPAN), the sign of the last error and a flag that marks that
+sign valid. These three are the sign history. A strobe computes, in this
+order:
 
-with an arithmetic (floor) shift. λ is seen from *S* + 3. LAMBDA_MAX wins if
-the range is empty. The settings are those active in cycle *S*.
+1. The new extra shift *j'*. It is 0 when ``|e| > M``. Otherwise, when the
+   stored sign is valid, it is ``min(j + 1, LAMBDA_SPAN)`` if (e < 0) differs
+   from the stored sign and ``max(j − 1, 0)`` if it is the same. With no valid
+   sign, *j'* = *j*.
+2. The history update. The stored sign takes (e < 0), the flag is set and *j*
+   takes *j'*.
+3. The move ``u = e >>> (LAMBDA_SHIFT + j')``, an arithmetic (floor) shift,
+   limited to ``−LAMBDA_MOVE ≤ u ≤ LAMBDA_MOVE`` when LAMBDA_MOVE is not 0.
+4. ``λ ← min(max(λ + u, LAMBDA_MIN), LAMBDA_MAX)``. LAMBDA_MAX wins if the
+   range is empty.
+
+The move uses the updated shift, so a sign change halves the very move that
+shows it. The settings (LAMBDA_SHIFT, LAMBDA_SPAN, LAMBDA_MOVE, LAMBDA_MIN and
+LAMBDA_MAX) are those active in cycle *S*. The limiter takes *e*, *M* and the
+settings in cycle *S*, reads and writes the sign history in cycle *S* + 1, and
+loads λ at the end of cycle *S* + 2. λ is seen from *S* + 3.
 
 While the climber does not run (``climb.running`` low, section 14.1) or the
-controller is disabled, λ follows the present LAMBDA_MIN: in every such cycle
-λ takes LAMBDA_MIN at the end of the cycle, and a strobe still in the
-pipeline is dropped. λ therefore enters every climbing mode at its floor and
-never winds up against a plant that nothing climbs (fixed mode, thermal-only
-mode, a safe point). λ is 0 after reset.
+controller is disabled, λ is held and follows the present LAMBDA_MIN: in every
+such cycle λ takes LAMBDA_MIN at the end of the cycle. A strobe is dropped when
+λ is held in any cycle from *S* to *S* + 2. λ therefore enters every climbing
+mode at its floor and never winds up against a plant that nothing climbs
+(fixed mode, thermal-only mode, a safe point).
 
-With this rule λ rises while the climber asks for more than its headroom,
+The sign history is cleared (*j* = 0, no valid sign) at the end of every cycle
+in which λ is held, and at the end of cycle *E* + 1 for a commit at epoch
+tick *E*, which is the first cycle with the new active values. The clear
+overrides a history update of the same cycle. After reset λ is 0 and the
+history is clear. A commit never changes a move once its strobe is taken. A
+strobe in cycle *S* ≤ *E* completes with the settings of cycle *S* and the
+history it reads in *S* + 1, and the history is cleared after it. A strobe in
+cycle *S* ≥ *E* + 1 uses the new settings and finds the history clear.
+
+With these rules λ rises while the climber asks for more than its headroom,
 falls by the unused headroom when nothing is asked, and rises when the present
 power is over the budget level with nothing asked. At a binding cap it
 settles at the marginal throughput per watt of the best use still waiting.
+Near that point the asks come in whole steps, one step's cost in one pair and
+the unused headroom in the next. Each sign change of the error halves the
+move, down to 2\ :sup:`−(LAMBDA_SHIFT + LAMBDA_SPAN)` of the error, and each
+repeated sign doubles it again. An error larger than any single ask marks a
+change of cap or workload and is met at the full rate of
+2\ :sup:`−LAMBDA_SHIFT`, as is the first strobe after a commit or after λ was
+held. The bound keeps one pair from carrying λ past every cluster's ratio when
+the unhalved asks of grown steps meet the cap, or when a cap raise leaves a
+large unused headroom. A pair that leaves every cluster out raises no strobe
+(section 14.7.5), so λ and the history are unchanged by it.
+
 No window value enters λ, because a window lags the power after a cap step
 and would hold λ up long after the ceiling had met the new cap.
 
@@ -1018,7 +1057,7 @@ Output                                 Cycle
 Total power                            V + 1
 Windows 0, 1, 2 (when due)             V + 6, 7, 8
 Current filter                         V + 9
-Headroom and current headroom          V + 12
+Headroom                               V + 12
 Ceiling and its active flag            V + 15
 λ                                      S + 3
 =====================================  ==========
@@ -2888,9 +2927,13 @@ Crossing needs the estimates and none arrive         Crossing up refused (parked
 Estimates while compute telemetry is stale           Taken as given. The proxy forms both through its
                                                      voltage map in either case (section 13).
 ``est_valid`` outside the wait, or after a stop      Ignored.
-λ update after a pair end                            The strobe of one computation moves λ by *Z* + 4,
-                                                     long before the next computation samples it at
-                                                     *E* + 132.
+λ update after a pair end                            The strobe of one computation moves λ by *Z* + 4
+                                                     (seen from *S* + 3, section 9.3), long before the
+                                                     next computation samples it at *E* + 132.
+Commit at epoch tick *E* with a price strobe in      A strobe in cycle *S* ≤ *E* completes with the old
+the limiter (*S* from *E* − 2 to *E* + 1)            settings and history, and the history is cleared
+                                                     at the end of *E* + 1. A strobe in *E* + 1 uses
+                                                     the new settings and a clear history.
 Disable, safe point or reset during the              Abandoned. Clusters already written keep their
 computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
@@ -2938,11 +2981,21 @@ LAMBDA_SHIFT      4          The cap rule then balances at λ = 10·μ, with μ 
 LAMBDA_MIN        0          No price without a binding cap
 LAMBDA_MAX        4000       Above 10·μ of the best cluster at the lowest voltage where
                              a cap can bind (μ of 38 to 240)
-LAMBDA_CFG        4          λ moves by 1/16 of the shortfall per pair. A crossing's
-                             rail change is several hundred budget units, so a
-                             smaller shift swings λ across every cluster's ratio
-                             in one pair, and a larger one leaves too few pairs
-                             for the exchange of power between clusters
+LAMBDA_CFG        3          At full rate λ moves by 1/8 of the error per pair. The
+                             bound limits a large error and the adaptive shift
+                             halves the move near the settling point, so the full
+                             rate can be twice the fixed 1/16 needed without them,
+                             and a cap change is met in fewer pairs
+LAMBDA_SPAN       3          Three sign changes take the move to 1/64 of the error,
+                             so the relay of one step's cost about the settling
+                             point shrinks eightfold. Each further count costs one
+                             more pair to return to full rate after a settled relay
+LAMBDA_MOVE       128        The unhalved asks of grown steps at the cap, or the
+                             unused headroom after a cap raise, can reach thousands
+                             of budget units, several hundred of λ at full rate. At
+                             128 a pair moves λ by at most a third of its lowest
+                             settled value (10·μ with μ of 38), and λ still crosses
+                             the settled range of 380 to 2400 in 16 pairs
 GUARD0..2         LIMIT/128  The budget and λ count from LIMIT − GUARD. A wider band
                              costs throughput at every binding cap
 ================  =========  ===========================================================
