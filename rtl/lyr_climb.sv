@@ -706,9 +706,8 @@ module lyr_climb
   assign climb.ask_max           = asks;
   assign climb.room              = room;
 
-  // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
-  // ceiling's to act on
+  // CLIMB_CFG0 bits 19:16 are reserved
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.climb_cfg.rail_shift, limit.i_headroom};
+  assign unused_inputs = ^cfg.climb_cfg.rail_shift;
 
 endmodule

@@ -231,7 +231,6 @@ module lyr_limit
   logic        [NUM_WINDOWS-1:0][GUARD_W-1:0] margin_q;
   sample_t                                    imargin_q;
   headroom_t                                  headroom_q;
-  logic signed [      IYL_W-1:0]              i_headroom_q;
 
   assign en_margin = (phase_q == PH_MARGIN);
 
@@ -240,7 +239,6 @@ module lyr_limit
       margin_q     <= '0;
       imargin_q    <= '0;
       headroom_q   <= '0;
-      i_headroom_q <= '0;
     end else if (en_margin) begin
       for (int k = 0; k < NUM_WINDOWS; k++) begin
         margin_q[k] <= (GUARD_W'(overshoot_q[k] >> 2) > guard[k]) ? GUARD_W'(overshoot_q[k] >> 2)
@@ -248,8 +246,7 @@ module lyr_limit
       end
       imargin_q    <= ((iovershoot_q >> 2) > cfg.limit_cfg.iguard) ? (iovershoot_q >> 2)
                                                                    : cfg.limit_cfg.iguard;
-      headroom_q <= -worst_yl_q;
-      i_headroom_q <= -iyl_q;
+      headroom_q   <= -worst_yl_q;
     end
   end
 
@@ -316,7 +313,6 @@ module lyr_limit
   assign limit.ceiling      = ceiling;
   assign limit.ceil_active  = ceil_active;
   assign limit.headroom     = headroom_q;
-  assign limit.i_headroom   = i_headroom_q;
   assign limit.lambda       = lambda;
   assign limit.lambda_valid = lambda_valid;
   assign limit.total_pwr    = total_q;

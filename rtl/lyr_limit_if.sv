@@ -8,7 +8,6 @@ interface lyr_limit_if;
   fcode_t                      ceiling;
   logic                        ceil_active;
   headroom_t                   headroom;
-  logic signed [SAMPLE_W:0]    i_headroom;
   lambda_t                     lambda;
   logic                        lambda_valid;
   pwr_t                        total_pwr;
@@ -16,13 +15,13 @@ interface lyr_limit_if;
   sample_t                     i_filt;
 
   modport limit (
-    output ceiling, ceil_active, headroom, i_headroom, lambda, lambda_valid,
+    output ceiling, ceil_active, headroom, lambda, lambda_valid,
     output total_pwr, window, i_filt
   );
 
   modport arb   (input ceiling, ceil_active);
   modport climb (
-    input ceiling, ceil_active, headroom, i_headroom, lambda, lambda_valid, total_pwr, window
+    input ceiling, ceil_active, headroom, lambda, lambda_valid, total_pwr, window
   );
   modport regs  (input ceiling, ceil_active, headroom, lambda, total_pwr, window, i_filt);
 

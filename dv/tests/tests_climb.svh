@@ -205,7 +205,6 @@ function automatic void clb_sample_inputs();
   clb_in.limit_ceiling = int'(u_dut.limit_bus.ceiling);
   clb_in.ceil_active   = (u_dut.limit_bus.ceil_active === 1'b1);
   clb_in.headroom      = int'($signed(u_dut.limit_bus.headroom));
-  clb_in.i_headroom    = int'($signed(u_dut.limit_bus.i_headroom));
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);

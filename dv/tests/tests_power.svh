@@ -185,7 +185,6 @@ task automatic pwr_check_limiter();
   end
   pwr_compare("i_filt", u_dut.limit_bus.i_filt, pwr_model.i_filt);
   pwr_compare("headroom", $signed(u_dut.limit_bus.headroom), pwr_model.headroom);
-  pwr_compare("current headroom", $signed(u_dut.limit_bus.i_headroom), pwr_model.i_headroom);
   pwr_compare("lambda", u_dut.limit_bus.lambda, pwr_model.lambda);
   for (int r = 0; r < NUM_RAILS; r++) begin
     pwr_compare($sformatf("rail %0d stale", r), u_dut.telem_bus.stale[r], pwr_model.stale[r]);

@@ -83,7 +83,7 @@ module lyr_limit_sva
   localparam int unsigned W_YL           = NUM_WINDOWS * (PWR_W + 1) + (SAMPLE_W + 1);
   localparam int unsigned W_OVER         = (NUM_WINDOWS + 1) + (PWR_W + 1) + 2;
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
-  localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W + (SAMPLE_W + 1);
+  localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W;
   localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
   localparam int unsigned W_STEP         = NUM_CHAN_STEPS * 4 + 1 + 1 + FCODE_W;
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;

@@ -40,7 +40,6 @@ module lyr_limit_flat
     output fcode_t                        ceiling,
     output logic                          ceil_active,
     output headroom_t                     headroom,
-    output logic signed [     SAMPLE_W:0] i_headroom,
     output lambda_t                       lambda,
     output logic                          lambda_valid,
     output pwr_t                          total_pwr,
@@ -102,7 +101,6 @@ module lyr_limit_flat
   assign ceiling      = limit_bus.ceiling;
   assign ceil_active  = limit_bus.ceil_active;
   assign headroom     = limit_bus.headroom;
-  assign i_headroom   = limit_bus.i_headroom;
   assign lambda       = limit_bus.lambda;
   assign lambda_valid = limit_bus.lambda_valid;
   assign total_pwr    = limit_bus.total_pwr;

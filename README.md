@@ -289,9 +289,6 @@ weakness found by a test, a review or by reasoning.
 - The range test (`climb_r7_range`) runs with no cap, so it cannot show the
   fast window's margin that the review asks of it; the cap is checked from the
   lowest code in the ten `climb_r13_*` rows instead.
-- No unit reads the limiter's current headroom (`limit.i_headroom`). The
-  climber forms its own current term from the telemetry, and synthesis
-  removes the register (`syn/flop_census.tsv`).
 - `pair_in_entry` and `pair_entry` prove only the pair stage: both codes of
   every cluster lie in the pair's V/F entry at each pair start. They assume
   facts about the stage's inputs that the budget and gradient units
