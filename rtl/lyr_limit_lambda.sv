@@ -10,10 +10,14 @@ module lyr_limit_lambda
 
     input logic                        enabled,
     input logic                        climbing,
+    input logic                        commit,
     input logic                        price_valid,
     input logic        [  PWR_W+1:0]   asks,
+    input logic        [  PWR_W+1:0]   ask_max,
     input logic signed [  PWR_W+2:0]   room,
     input logic        [        3:0]   lambda_shift,
+    input logic        [        3:0]   lambda_span,
+    input lambda_t                     lambda_move,
     input lambda_t                     lambda_min,
     input lambda_t                     lambda_max,
 
@@ -27,31 +31,44 @@ module lyr_limit_lambda
   localparam int unsigned TERM_W   = ROOM_W + 1;
   localparam int unsigned LSUM_W   = TERM_W + 1;
   localparam int unsigned LSHIFT_W = 4;
+  localparam int unsigned TSHIFT_W = LSHIFT_W + 1;
   // verilog_format: on
 
   // ==========================================================================
   // Stages
   // ==========================================================================
-  // Three stages from the climber's price strobe: error, sum, clamp
+  // Strobe, move and load, each dropped by a hold
   logic                       hold;
   logic                       en_lambda_pipe;
   logic        [         1:0] lambda_stage_q;
   logic                       en_term;
-  logic                       en_sum;
+  logic                       en_move;
+  logic                       en_history;
+  logic                       en_sign;
   logic                       en_lambda;
   logic                       en_lambda_valid;
   logic                       lambda_load;
+  logic                       history_clear;
   logic signed [  TERM_W-1:0] term_q;
+  logic        [   ASK_W-1:0] ask_max_q;
   logic        [LSHIFT_W-1:0] lambda_shift_q;
+  logic        [LSHIFT_W-1:0] lambda_span_q;
+  lambda_t                    lambda_move_q;
   lambda_t                    lambda_low_q;
   lambda_t                    lambda_high_q;
-  logic signed [  LSUM_W-1:0] sum_q;
+  logic signed [  TERM_W-1:0] move_q;
+  logic        [LSHIFT_W-1:0] extra_q;
+  logic                       sign_q;
+  logic                       sign_valid_q;
   lambda_t                    lambda_q;
   logic                       lambda_valid_q;
 
   assign hold            = !enabled || !climbing;
+  assign history_clear   = hold || commit;
   assign en_term         = price_valid && !hold;
-  assign en_sum          = lambda_stage_q[0];
+  assign en_move         = lambda_stage_q[0] && !hold;
+  assign en_history      = en_move || (history_clear && ((extra_q != '0) || sign_valid_q));
+  assign en_sign         = en_move && !commit;
   assign lambda_load     = lambda_stage_q[1] && !hold;
   assign en_lambda       = lambda_load || (hold && (lambda_q != lambda_min));
   assign en_lambda_valid = lambda_load || lambda_valid_q;
@@ -61,40 +78,121 @@ module lyr_limit_lambda
     if (!rst_n) begin
       lambda_stage_q <= '0;
     end else if (en_lambda_pipe) begin
-      lambda_stage_q <= {lambda_stage_q[0], en_term};
+      lambda_stage_q <= {en_move, en_term};
     end
   end
 
   // --------------------------------------------------------------------------
-  // Error: asks less headroom
+  // Error and settings at the strobe
   // --------------------------------------------------------------------------
-  // The settings are taken with the error, and an empty range collapses onto
-  // LAMBDA_MAX, which makes the clamp below independent of its order
+  // An empty range collapses onto LAMBDA_MAX, which makes the clamp below
+  // independent of its order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_q         <= '0;
+      ask_max_q      <= '0;
       lambda_shift_q <= '0;
+      lambda_span_q  <= '0;
+      lambda_move_q  <= '0;
       lambda_low_q   <= '0;
       lambda_high_q  <= '0;
     end else if (en_term) begin
       term_q         <= $signed({{(TERM_W - ASK_W) {1'b0}}, asks}) - TERM_W'(room);
+      ask_max_q      <= ask_max;
       lambda_shift_q <= lambda_shift;
+      lambda_span_q  <= lambda_span;
+      lambda_move_q  <= lambda_move;
       lambda_low_q   <= (lambda_min > lambda_max) ? lambda_max : lambda_min;
       lambda_high_q  <= lambda_max;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Sum and clamp
+  // Extra shift
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (en_sum) begin
-      sum_q <= $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) +
-               LSUM_W'(term_q >>> lambda_shift_q);
+  logic signed [  TERM_W-1:0] ask_max_wide;
+  logic signed [  TERM_W-1:0] move_wide;
+  logic                       term_neg;
+  logic                       over_ask;
+  logic                       sign_flip;
+  logic                       sign_same;
+  logic        [LSHIFT_W-1:0] extra_next;
+  logic        [TSHIFT_W-1:0] total_shift;
+  logic signed [  TERM_W-1:0] shifted;
+  logic signed [  TERM_W-1:0] bounded;
+
+  assign ask_max_wide = $signed({{(TERM_W - ASK_W) {1'b0}}, ask_max_q});
+  assign term_neg     = term_q[TERM_W-1];
+  assign over_ask     = (term_q > ask_max_wide) || (term_q < -ask_max_wide);
+  assign sign_flip    = sign_valid_q && (term_neg != sign_q);
+  assign sign_same    = sign_valid_q && (term_neg == sign_q);
+
+  always_comb begin
+    if (over_ask) begin
+      extra_next = '0;
+    end else if (sign_flip) begin
+      extra_next = (extra_q >= lambda_span_q) ? lambda_span_q : extra_q + LSHIFT_W'(1);
+    end else if (sign_same && (extra_q != '0)) begin
+      extra_next = extra_q - LSHIFT_W'(1);
+    end else begin
+      extra_next = extra_q;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Move and its bound
+  // --------------------------------------------------------------------------
+  assign total_shift = TSHIFT_W'(lambda_shift_q) + TSHIFT_W'(extra_next);
+  assign shifted     = term_q >>> total_shift;
+  assign move_wide   = $signed({{(TERM_W - LAMBDA_W) {1'b0}}, lambda_move_q});
+
+  always_comb begin
+    if ((lambda_move_q != '0) && (shifted > move_wide)) begin
+      bounded = move_wide;
+    end else if ((lambda_move_q != '0) && (shifted < -move_wide)) begin
+      bounded = -move_wide;
+    end else begin
+      bounded = shifted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_q <= '0;
+    end else if (en_move) begin
+      move_q <= bounded;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sign history
+  // --------------------------------------------------------------------------
+  // A commit or a hold in the move cycle wins over the strobe's update, but
+  // the move itself still uses the history it read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      extra_q      <= '0;
+      sign_valid_q <= 1'b0;
+    end else if (en_history) begin
+      extra_q      <= history_clear ? '0 : extra_next;
+      sign_valid_q <= !history_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sign_q <= 1'b0;
+    end else if (en_sign) begin
+      sign_q <= term_neg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sum and clamp
+  // --------------------------------------------------------------------------
+  logic signed [LSUM_W-1:0] sum;
+
+  assign sum = $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_q}) + LSUM_W'(move_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,12 +200,12 @@ module lyr_limit_lambda
     end else if (en_lambda) begin
       if (hold) begin
         lambda_q <= lambda_min;
-      end else if (sum_q < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
+      end else if (sum < $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_low_q})) begin
         lambda_q <= lambda_low_q;
-      end else if (sum_q > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_high_q})) begin
+      end else if (sum > $signed({{(LSUM_W - LAMBDA_W) {1'b0}}, lambda_high_q})) begin
         lambda_q <= lambda_high_q;
       end else begin
-        lambda_q <= sum_q[LAMBDA_W-1:0];
+        lambda_q <= sum[LAMBDA_W-1:0];
       end
     end
   end

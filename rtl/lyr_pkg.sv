@@ -158,6 +158,8 @@ package lyr_pkg;
     logic [3:0]                           lambda_shift;
     lambda_t                              lambda_min;
     lambda_t                              lambda_max;
+    logic [3:0]                           lambda_span;
+    lambda_t                              lambda_move;
     logic [3:0]                           ceil_step_shift;
     logic [3:0]                           ceil_step_max;
     logic [7:0]                           ceil_rise_us;

@@ -10,7 +10,7 @@ package lyr_regs_pkg;
   // Word index is paddr[11:2]; paddr[15:12] must be zero
   localparam int unsigned WORD_W       = 10;
   localparam int unsigned DIRECT_WORDS = 64;
-  localparam int unsigned SH_WORDS     = 52;
+  localparam int unsigned SH_WORDS     = 53;
   localparam int unsigned UNIT_WORDS   = 16;
 
   localparam logic [3:0] REGION_DIRECT = 4'h0;
@@ -99,7 +99,7 @@ package lyr_regs_pkg;
   localparam int unsigned LOG_CLEAR_EVENTS    = 2;
 
   // --------------------------------------------------------------------------
-  // Shadowed registers, word index within 0x100 to 0x1C0
+  // Shadowed registers, word index within 0x100 to 0x1D0
   // --------------------------------------------------------------------------
   localparam int unsigned SH_MODE              = 0;
   localparam int unsigned SH_TIMEBASE          = 1;
@@ -141,6 +141,7 @@ package lyr_regs_pkg;
   localparam int unsigned SH_PROXY_LEAK        = 49;
   localparam int unsigned SH_PROXY_DYN         = 50;
   localparam int unsigned SH_CLIMB_CFG3        = 51;
+  localparam int unsigned SH_LAMBDA_ADAPT      = 52;
 
   function automatic logic [31:0] sh_reset(input int unsigned index);
     if ((index >= SH_THERM_THRESH0) && (index < SH_THERM_CFG)) begin
@@ -162,7 +163,7 @@ package lyr_regs_pkg;
       SH_ALPHA2:            return 32'h0000_0106;
       SH_WSHIFT:            return 32'h0000_0820;
       SH_ILIMIT:            return 32'h0000_0FFF;
-      SH_LAMBDA_CFG:        return 32'h0000_0004;
+      SH_LAMBDA_CFG:        return 32'h0000_0003;
       SH_LAMBDA_RANGE:      return 32'hFFFF_0000;
       SH_CEIL_CFG:          return 32'h0410_0484;
       SH_REG_TMO:           return 32'h0100_0100;
@@ -186,6 +187,7 @@ package lyr_regs_pkg;
       SH_PROXY_LEAK:        return 32'h7000_9000;
       SH_PROXY_DYN:         return 32'h0000_0010;
       SH_CLIMB_CFG3:        return 32'h0000_0004;
+      SH_LAMBDA_ADAPT:      return 32'h0080_0003;
       default:              return 32'h0000_0000;
     endcase
   endfunction
@@ -227,6 +229,7 @@ package lyr_regs_pkg;
       SH_PROXY_LEAK:   return 32'hF3FF_FFFF;
       SH_PROXY_DYN:    return 32'hFFFF_001F;
       SH_CLIMB_CFG3:   return 32'h0000_000F;
+      SH_LAMBDA_ADAPT: return 32'hFFFF_000F;
       default:         return 32'hFFFF_FFFF;
     endcase
   endfunction

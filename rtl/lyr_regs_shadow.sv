@@ -90,6 +90,8 @@ module lyr_regs_shadow
     limit_cfg.lambda_shift    = active[SH_LAMBDA_CFG][3:0];
     limit_cfg.lambda_min      = active[SH_LAMBDA_RANGE][15:0];
     limit_cfg.lambda_max      = active[SH_LAMBDA_RANGE][31:16];
+    limit_cfg.lambda_span     = active[SH_LAMBDA_ADAPT][3:0];
+    limit_cfg.lambda_move     = active[SH_LAMBDA_ADAPT][31:16];
     limit_cfg.ceil_step_shift = active[SH_CEIL_CFG][3:0];
     limit_cfg.ceil_step_max   = active[SH_CEIL_CFG][7:4];
     limit_cfg.ceil_rise_us    = active[SH_CEIL_CFG][15:8];

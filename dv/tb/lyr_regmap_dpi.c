@@ -167,6 +167,7 @@ static void build(void)
   ADD_SH(PROXY_LEAK);
   ADD_SH(PROXY_DYN);
   ADD_SH(CLIMB_CFG3);
+  ADD_SH(LAMBDA_ADAPT);
 
   /* Tables */
   ADD_REG(SAFE);

@@ -30,7 +30,22 @@ module lyr_limit_sva
     input logic                           climbing,
     input logic                           price_valid,
     input logic        [       PWR_W+1:0] asks,
+    input logic        [       PWR_W+1:0] ask_max,
     input logic signed [       PWR_W+2:0] room,
+    input logic        [             3:0] lambda_span,
+
+    // λ pipeline
+    input logic                           hold,
+    input logic                           lambda_load,
+    input logic                           move_valid,
+    input logic        [             3:0] extra,
+    input logic                           sign_valid,
+    input logic                           sign_flip,
+    input logic        [             3:0] span_taken,
+    input lambda_t                        move_bound,
+    input logic signed [       PWR_W+3:0] move,
+    input lambda_t                        low_taken,
+    input lambda_t                        high_taken,
 
     // Register group enables
     input logic                 en_proxy,
@@ -53,7 +68,9 @@ module lyr_limit_sva
     input logic                 en_event,
     input logic                 en_lambda_pipe,
     input logic                 en_term,
-    input logic                 en_sum,
+    input logic                 en_move,
+    input logic                 en_history,
+    input logic                 en_sign,
     input logic                 en_lambda,
     input logic                 en_lambda_valid
 );
@@ -64,7 +81,7 @@ module lyr_limit_sva
   // The widths below add up to every flop of lyr_limit and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added
   // to the unit must be added here too.
-  localparam int unsigned NUM_GROUPS = 26;
+  localparam int unsigned NUM_GROUPS = 28;
   localparam int unsigned NUM_CHAN_STEPS = NUM_WINDOWS + 1;
 
   // verilog_format: off
@@ -89,8 +106,10 @@ module lyr_limit_sva
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = PWR_W + 4 + 4 + 2 * LAMBDA_W;
-  localparam int unsigned W_SUM          = PWR_W + 5;
+  localparam int unsigned W_TERM         = (PWR_W + 4) + (PWR_W + 2) + 4 + 4 + 3 * LAMBDA_W;
+  localparam int unsigned W_MOVE         = PWR_W + 4;
+  localparam int unsigned W_HISTORY      = 4 + 1;
+  localparam int unsigned W_SIGN         = 1;
   localparam int unsigned W_LAMBDA       = LAMBDA_W;
   localparam int unsigned W_LAMBDA_VALID = 1;
   // verilog_format: on
@@ -119,7 +138,9 @@ module lyr_limit_sva
       W_EVENT,
       W_LAMBDA_PIPE,
       W_TERM,
-      W_SUM,
+      W_MOVE,
+      W_HISTORY,
+      W_SIGN,
       W_LAMBDA,
       W_LAMBDA_VALID
   };
@@ -139,7 +160,9 @@ module lyr_limit_sva
   assign group_en = {
     en_lambda_valid,
     en_lambda,
-    en_sum,
+    en_sign,
+    en_history,
+    en_move,
     en_term,
     en_lambda_pipe,
     en_event,
@@ -374,6 +397,60 @@ module lyr_limit_sva
   else $error("lambda fell from %0d to %0d with the asks over the headroom", lambda_at_strobe,
               lambda);
 
+  // --------------------------------------------------------------------------
+  // Adaptive shift and move bound
+  // --------------------------------------------------------------------------
+  // The active span can shrink at a commit one cycle before the history
+  // clears, so the span of the last strobe is the bound in that cycle
+  a_extra_in_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (extra <= span_taken) && (commit || (extra <= lambda_span)))
+  else $error("extra shift %0d above the span %0d (taken %0d)", extra, lambda_span, span_taken);
+
+  a_extra_moves_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (extra != $past(extra))
+    |-> ((extra == '0) || (extra == $past(extra) + 4'd1) || (extra == $past(extra) - 4'd1)))
+  else $error("extra shift went from %0d to %0d", $past(extra), extra);
+
+  a_history_clear_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(hold)
+    |-> ((extra == '0) && !sign_valid))
+  else $error("sign history kept while lambda is held");
+
+  a_history_clear_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(commit)
+    |-> ((extra == '0) && !sign_valid))
+  else $error("sign history kept across a commit");
+
+  // An error beyond the largest single ask restarts at full rate
+  logic signed [PWR_W+4:0] error_now;
+  logic signed [PWR_W+4:0] ask_max_now;
+  logic                    over_now;
+
+  assign error_now   = $signed({3'b000, asks}) - $signed({{2{room[PWR_W+2]}}, room});
+  assign ask_max_now = $signed({3'b000, ask_max});
+  assign over_now    = (error_now > ask_max_now) || (error_now < -ask_max_now);
+
+  a_full_rate_over_ask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    price_valid && over_now |=> ##1 (extra == '0))
+  else $error("extra shift %0d after an error beyond the largest ask", extra);
+
+  a_move_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_valid && (move_bound != '0)
+    |-> ((move <= $signed({6'd0, move_bound})) && (move >= -$signed({6'd0, move_bound}))))
+  else $error("move %0d beyond the bound %0d", move, move_bound);
+
+  // A load moves λ by at most the bound, unless the clamp sets it
+  a_lambda_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && $past(lambda_load) && ($past(move_bound) != '0)
+    |-> ((lambda == $past(low_taken)) || (lambda == $past(high_taken)) ||
+         ((int'(lambda) - int'($past(lambda)) <= int'($past(move_bound))) &&
+          (int'($past(lambda)) - int'(lambda) <= int'($past(move_bound))))))
+  else $error("lambda moved from %0d to %0d, bound %0d", $past(lambda), lambda, $past(move_bound));
+
   // Ticks are at least 20 cycles apart, so no power finds the sequence busy
   a_power_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> (phase == '0))
@@ -406,6 +483,20 @@ module lyr_limit_sva
   c_lambda_short :
   cover property (@(posedge clk) disable iff (!rst_n) lambda_valid && short_at_strobe);
 
+  c_extra_at_span :
+  cover property (@(posedge clk) disable iff (!rst_n) (span_taken != '0) && (extra == span_taken));
+
+  c_sign_flip :
+  cover property (@(posedge clk) disable iff (!rst_n) en_move && sign_flip);
+
+  c_move_at_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    move_valid && (move_bound != '0) &&
+    ((move == $signed({6'd0, move_bound})) || (move == -$signed({6'd0, move_bound}))));
+
+  c_commit_clears_history :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && sign_valid);
+
   c_slow_window :
   cover property (@(posedge clk) disable iff (!rst_n) en_value[WIN_SLOW]);
 
@@ -437,7 +528,20 @@ bind lyr_limit lyr_limit_sva u_sva (
     .climbing       (climb.running),
     .price_valid    (climb.price_valid),
     .asks           (climb.asks),
+    .ask_max        (climb.ask_max),
     .room           (climb.room),
+    .lambda_span    (cfg.limit_cfg.lambda_span),
+    .hold           (u_lambda.hold),
+    .lambda_load    (u_lambda.lambda_load),
+    .move_valid     (u_lambda.lambda_stage_q[1]),
+    .extra          (u_lambda.extra_q),
+    .sign_valid     (u_lambda.sign_valid_q),
+    .sign_flip      (u_lambda.sign_flip),
+    .span_taken     (u_lambda.lambda_span_q),
+    .move_bound     (u_lambda.lambda_move_q),
+    .move           (u_lambda.move_q),
+    .low_taken      (u_lambda.lambda_low_q),
+    .high_taken     (u_lambda.lambda_high_q),
     .en_proxy       (en_proxy),
     .en_isnap       (en_isnap),
     .en_total       (en_total),
@@ -458,7 +562,9 @@ bind lyr_limit lyr_limit_sva u_sva (
     .en_event       (u_ceiling.en_event),
     .en_lambda_pipe (u_lambda.en_lambda_pipe),
     .en_term        (u_lambda.en_term),
-    .en_sum         (u_lambda.en_sum),
+    .en_move        (u_lambda.en_move),
+    .en_history     (u_lambda.en_history),
+    .en_sign        (u_lambda.en_sign),
     .en_lambda      (u_lambda.en_lambda),
     .en_lambda_valid(u_lambda.en_lambda_valid)
 );

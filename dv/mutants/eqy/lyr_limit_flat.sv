@@ -34,6 +34,7 @@ module lyr_limit_flat
     input logic                      climbing,
     input logic                      price_valid,
     input logic        [PWR_W+1:0]   asks,
+    input logic        [PWR_W+1:0]   ask_max,
     input logic signed [PWR_W+2:0]   room,
 
     // Limiter outputs
@@ -80,6 +81,7 @@ module lyr_limit_flat
   assign climb_bus.running        = climbing;
   assign climb_bus.price_valid    = price_valid;
   assign climb_bus.asks           = asks;
+  assign climb_bus.ask_max        = ask_max;
   assign climb_bus.room           = room;
 
   lyr_limit u_limit (
