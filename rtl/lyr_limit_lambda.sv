@@ -31,7 +31,6 @@ module lyr_limit_lambda
   localparam int unsigned TERM_W   = ROOM_W + 1;
   localparam int unsigned LSUM_W   = TERM_W + 1;
   localparam int unsigned LSHIFT_W = 4;
-  localparam int unsigned TSHIFT_W = LSHIFT_W + 1;
   // verilog_format: on
 
   // ==========================================================================
@@ -49,9 +48,10 @@ module lyr_limit_lambda
   logic                       en_lambda_valid;
   logic                       lambda_load;
   logic                       history_clear;
-  logic signed [  TERM_W-1:0] term_q;
-  logic        [   ASK_W-1:0] ask_max_q;
-  logic        [LSHIFT_W-1:0] lambda_shift_q;
+  logic signed [  TERM_W-1:0] error;
+  logic signed [  TERM_W-1:0] ask_max_wide;
+  logic signed [  TERM_W-1:0] scaled_q;
+  logic                       over_ask_q;
   logic        [LSHIFT_W-1:0] lambda_span_q;
   lambda_t                    lambda_move_q;
   lambda_t                    lambda_low_q;
@@ -85,50 +85,49 @@ module lyr_limit_lambda
   // --------------------------------------------------------------------------
   // Error and settings at the strobe
   // --------------------------------------------------------------------------
-  // An empty range collapses onto LAMBDA_MAX, which makes the clamp below
-  // independent of its order
+  // The error is shifted by LAMBDA_SHIFT here and by the extra shift in the
+  // next cycle, which keeps the shift chain out of the move cycle. Two floor
+  // shifts in turn equal one by their sum, and keep the error's sign. An
+  // empty range collapses onto LAMBDA_MAX, which makes the clamp below
+  // independent of its order.
+  assign error        = $signed({{(TERM_W - ASK_W) {1'b0}}, asks}) - TERM_W'(room);
+  assign ask_max_wide = $signed({{(TERM_W - ASK_W) {1'b0}}, ask_max});
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      term_q         <= '0;
-      ask_max_q      <= '0;
-      lambda_shift_q <= '0;
-      lambda_span_q  <= '0;
-      lambda_move_q  <= '0;
-      lambda_low_q   <= '0;
-      lambda_high_q  <= '0;
+      scaled_q      <= '0;
+      over_ask_q    <= 1'b0;
+      lambda_span_q <= '0;
+      lambda_move_q <= '0;
+      lambda_low_q  <= '0;
+      lambda_high_q <= '0;
     end else if (en_term) begin
-      term_q         <= $signed({{(TERM_W - ASK_W) {1'b0}}, asks}) - TERM_W'(room);
-      ask_max_q      <= ask_max;
-      lambda_shift_q <= lambda_shift;
-      lambda_span_q  <= lambda_span;
-      lambda_move_q  <= lambda_move;
-      lambda_low_q   <= (lambda_min > lambda_max) ? lambda_max : lambda_min;
-      lambda_high_q  <= lambda_max;
+      scaled_q      <= error >>> lambda_shift;
+      over_ask_q    <= (error > ask_max_wide) || (error < -ask_max_wide);
+      lambda_span_q <= lambda_span;
+      lambda_move_q <= lambda_move;
+      lambda_low_q  <= (lambda_min > lambda_max) ? lambda_max : lambda_min;
+      lambda_high_q <= lambda_max;
     end
   end
 
   // --------------------------------------------------------------------------
   // Extra shift
   // --------------------------------------------------------------------------
-  logic signed [  TERM_W-1:0] ask_max_wide;
   logic signed [  TERM_W-1:0] move_wide;
-  logic                       term_neg;
-  logic                       over_ask;
+  logic                       error_neg;
   logic                       sign_flip;
   logic                       sign_same;
   logic        [LSHIFT_W-1:0] extra_next;
-  logic        [TSHIFT_W-1:0] total_shift;
   logic signed [  TERM_W-1:0] shifted;
   logic signed [  TERM_W-1:0] bounded;
 
-  assign ask_max_wide = $signed({{(TERM_W - ASK_W) {1'b0}}, ask_max_q});
-  assign term_neg     = term_q[TERM_W-1];
-  assign over_ask     = (term_q > ask_max_wide) || (term_q < -ask_max_wide);
-  assign sign_flip    = sign_valid_q && (term_neg != sign_q);
-  assign sign_same    = sign_valid_q && (term_neg == sign_q);
+  assign error_neg = scaled_q[TERM_W-1];
+  assign sign_flip = sign_valid_q && (error_neg != sign_q);
+  assign sign_same = sign_valid_q && (error_neg == sign_q);
 
   always_comb begin
-    if (over_ask) begin
+    if (over_ask_q) begin
       extra_next = '0;
     end else if (sign_flip) begin
       extra_next = (extra_q >= lambda_span_q) ? lambda_span_q : extra_q + LSHIFT_W'(1);
@@ -142,9 +141,8 @@ module lyr_limit_lambda
   // --------------------------------------------------------------------------
   // Move and its bound
   // --------------------------------------------------------------------------
-  assign total_shift = TSHIFT_W'(lambda_shift_q) + TSHIFT_W'(extra_next);
-  assign shifted     = term_q >>> total_shift;
-  assign move_wide   = $signed({{(TERM_W - LAMBDA_W) {1'b0}}, lambda_move_q});
+  assign shifted   = scaled_q >>> extra_next;
+  assign move_wide = $signed({{(TERM_W - LAMBDA_W) {1'b0}}, lambda_move_q});
 
   always_comb begin
     if ((lambda_move_q != '0) && (shifted > move_wide)) begin
@@ -183,7 +181,7 @@ module lyr_limit_lambda
     if (!rst_n) begin
       sign_q <= 1'b0;
     end else if (en_sign) begin
-      sign_q <= term_neg;
+      sign_q <= error_neg;
     end
   end
 

@@ -106,7 +106,7 @@ module lyr_limit_sva
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = (PWR_W + 4) + (PWR_W + 2) + 4 + 4 + 3 * LAMBDA_W;
+  localparam int unsigned W_TERM         = (PWR_W + 4) + 1 + 4 + 3 * LAMBDA_W;
   localparam int unsigned W_MOVE         = PWR_W + 4;
   localparam int unsigned W_HISTORY      = 4 + 1;
   localparam int unsigned W_SIGN         = 1;
