@@ -718,9 +718,8 @@ module lyr_climb
   assign climb.ask_max           = ask_max;
   assign climb.room              = room;
 
-  // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
-  // ceiling's to act on
+  // CLIMB_CFG0 bits 19:16 are reserved
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.climb_cfg.rail_shift, limit.i_headroom};
+  assign unused_inputs = ^cfg.climb_cfg.rail_shift;
 
 endmodule

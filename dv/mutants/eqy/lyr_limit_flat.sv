@@ -34,13 +34,13 @@ module lyr_limit_flat
     input logic                      climbing,
     input logic                      price_valid,
     input logic        [PWR_W+1:0]   asks,
+    input logic        [PWR_W+1:0]   ask_max,
     input logic signed [PWR_W+2:0]   room,
 
     // Limiter outputs
     output fcode_t                        ceiling,
     output logic                          ceil_active,
     output headroom_t                     headroom,
-    output logic signed [     SAMPLE_W:0] i_headroom,
     output lambda_t                       lambda,
     output logic                          lambda_valid,
     output pwr_t                          total_pwr,
@@ -81,6 +81,7 @@ module lyr_limit_flat
   assign climb_bus.running        = climbing;
   assign climb_bus.price_valid    = price_valid;
   assign climb_bus.asks           = asks;
+  assign climb_bus.ask_max        = ask_max;
   assign climb_bus.room           = room;
 
   lyr_limit u_limit (
@@ -102,7 +103,6 @@ module lyr_limit_flat
   assign ceiling      = limit_bus.ceiling;
   assign ceil_active  = limit_bus.ceil_active;
   assign headroom     = limit_bus.headroom;
-  assign i_headroom   = limit_bus.i_headroom;
   assign lambda       = limit_bus.lambda;
   assign lambda_valid = limit_bus.lambda_valid;
   assign total_pwr    = limit_bus.total_pwr;
