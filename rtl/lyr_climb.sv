@@ -93,136 +93,49 @@ module lyr_climb
   logic                      pair_open_q;
   logic                      commit_in_pair_q;
   logic   [NUM_CLUSTERS-1:0] skip_q;
-  logic   [        US_W-1:0] us_count_q;
-  logic                      settled_q;
   logic                      window_q;
   logic                      half_q;
-  logic   [             9:0] settle_us;
   logic                      settle_hit;
   logic                      no_settle;
   logic                      rail_off_q;
-  logic                      rail_moved;
-  logic                      en_rail_off;
-  vcode_t                    rail_code_q;
-  logic                      en_rail_code;
   logic   [NUM_CLUSTERS-1:0] left_now;
   logic   [NUM_CLUSTERS-1:0] fault_now;
   fcode_t [NUM_CLUSTERS-1:0] request_q;
-  logic                      en_pair_open;
-  logic                      en_commit_flag;
-  logic                      en_skip;
-  logic                      en_us_count;
-  logic                      en_settle;
 
-  assign settle_us = (cfg.climb_cfg.settle_us == '0) ? 10'd1 : cfg.climb_cfg.settle_us;
-  assign settle_hit = tick.us_tick && !tick.epoch_tick && run_q && pair_open_q && !settled_q &&
-                      !busy && ((us_count_q + US_W'(1)) == US_W'(settle_us));
-  assign no_settle = tick.epoch_tick && run_q && pair_open_q && !settled_q;
-
-  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_left
-    assign fault_now[c] = dvfs.clk_fault[c];
-    assign left_now[c]  = dvfs.clk_busy[c] || dvfs.clk_fault[c] ||
-                          (dvfs.fcode_ack[c] != grant.grant[c]) ||
-                          (grant.grant[c] != request_q[c]);
-  end
-
-  // A pair is open from its start to the pair tick that ends it
-  assign en_pair_open = last || (pair_tick && run_q) || stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_open_q <= 1'b0;
-    end else if (en_pair_open) begin
-      pair_open_q <= last && run_now;
-    end
-  end
-
-  // One rail code from the + settle point to the end of the pair. The code is
-  // taken from the rail, not from the entry, because a divider hop can run a
-  // clock one code above its request and hold the rail one entry higher.
-  assign en_rail_code = settle_hit && !tick.pair_phase;
-  assign rail_moved   = ((settle_hit && tick.pair_phase) || window_q) &&
-                        (dvfs.vcode_ack[RAIL_COMPUTE] != rail_code_q);
-  assign en_rail_off = (rail_moved && !rail_off_q) || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_code_q <= '0;
-    end else if (en_rail_code) begin
-      rail_code_q <= dvfs.vcode_ack[RAIL_COMPUTE];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_off_q <= 1'b0;
-    end else if (en_rail_off) begin
-      rail_off_q <= !last && !start;
-    end
-  end
-
-  // A commit pulse in the pair tick cycle is taken as a commit at that tick,
-  // not inside the pair. The register file sends it one cycle later, and both
-  // timings must keep the ended pair.
-  logic commit_inside;
-
-  assign commit_inside  = cfg.commit && pair_open_q && !pair_tick;
-  assign en_commit_flag = commit_inside || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_in_pair_q <= 1'b0;
-    end else if (en_commit_flag) begin
-      commit_in_pair_q <= commit_inside && !last && !start;
-    end
-  end
-
-  assign en_skip = settle_hit || no_settle || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skip_q <= '0;
-    end else if (en_skip) begin
-      if (last || start) begin
-        skip_q <= '0;
-      end else if (no_settle) begin
-        skip_q <= '1;
-      end else begin
-        skip_q <= skip_q | left_now;
-      end
-    end
-  end
-
-  // Microsecond ticks since the epoch tick
-  assign en_us_count = tick.us_tick && run_now;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      us_count_q <= '0;
-    end else if (en_us_count) begin
-      if (tick.epoch_tick) begin
-        us_count_q <= '0;
-      end else if (us_count_q != '1) begin
-        us_count_q <= us_count_q + US_W'(1);
-      end
-    end
-  end
-
-  assign en_settle = settle_hit || (tick.epoch_tick && run_q) || stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settled_q <= 1'b0;
-      window_q  <= 1'b0;
-      half_q    <= 1'b0;
-    end else if (en_settle) begin
-      settled_q <= settle_hit;
-      window_q  <= settle_hit;
-      if (settle_hit) begin
-        half_q <= tick.pair_phase;
-      end
-    end
-  end
+  lyr_climb_settle #(
+      .US_W(US_W)
+  ) u_settle (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_now       (run_now),
+      .run_q         (run_q),
+      .start         (start),
+      .stop          (stop),
+      .busy          (busy),
+      .last          (last),
+      .pair_tick     (pair_tick),
+      .us_tick       (tick.us_tick),
+      .epoch_tick    (tick.epoch_tick),
+      .pair_phase    (tick.pair_phase),
+      .commit        (cfg.commit),
+      .cfg_settle_us (cfg.climb_cfg.settle_us),
+      .clk_busy      (dvfs.clk_busy),
+      .clk_fault     (dvfs.clk_fault),
+      .fcode_ack     (dvfs.fcode_ack),
+      .vcode_ack     (dvfs.vcode_ack[RAIL_COMPUTE]),
+      .grant         (grant.grant),
+      .request       (request_q),
+      .pair_open     (pair_open_q),
+      .commit_in_pair(commit_in_pair_q),
+      .skip          (skip_q),
+      .window        (window_q),
+      .half          (half_q),
+      .settle_hit    (settle_hit),
+      .no_settle     (no_settle),
+      .rail_off      (rail_off_q),
+      .left_now      (left_now),
+      .fault_now     (fault_now)
+  );
 
   // ==========================================================================
   // Measurement

@@ -44,6 +44,7 @@ rtl/lyr_proxy_round.sv
 rtl/lyr_proxy_power.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_pkg.sv
+rtl/lyr_climb_settle.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
