@@ -2619,16 +2619,18 @@ power by its time constant.
 The current term keeps the climber from climbing into the current limit and
 leaving the limiter's ceiling to cut it back every pair. It is formed from the
 compute rail's median voltage ``V_c`` and current ``I_c``, the flag
-``telem.stale[0]``, ILIMIT and the compute rail gain ``GAIN_C``, all sampled
-in cycle *E* + 1, and from the current sums ``I±`` of the two windows (each
-in-window proxy sample adds ``telem.i_med[0]`` of its cycle to a 28-bit sum of
-its half, cleared at the settle point):
+``telem.stale[0]``, ILIMIT, IGUARD and the compute rail gain ``GAIN_C``, all
+sampled in cycle *E* + 1, and from the current sums ``I±`` of the two windows
+(each in-window proxy sample adds ``telem.i_med[0]`` of its cycle to a 28-bit
+sum of its half, cleared at the settle point). The table below defines it.
 
 ====================  ==============================================================
 Quantity              Definition
 ====================  ==============================================================
+``I_L``               ``max(0, ILIMIT − IGUARD)``, the current limit less its guard
 ``I_n``               ``max(I_c · n, (I+ + I−) >> 1)``, the present current times *n*
-``R_I``               ``min(65535, max(0, ILIMIT · n − I_n))``
+``L_n``               ``I_L · n``, 28 bits, exact
+``R_I``               ``min(65535, max(0, L_n − I_n))``
 ``W_I``               ``min(65535, (R_I · V_c) >> 8)``
 ``H_I``               ``((W_I · GAIN_C) >> 16) >> P_SHIFT``
 ====================  ==============================================================
@@ -2639,6 +2641,47 @@ H``, H takes ``H_I``. While compute telemetry is stale its samples hold their
 last fresh values, so the current term is left out and H is the power term
 alone. The power term then counts the proxy's rail estimate through the
 limiter's total, and the limiter's ceiling still watches the held current.
+The guard band keeps the climber's last step below the level at which the
+ceiling falls, which is the limit itself.
+
+A crossing up raises the rail, and at a higher voltage the same current
+limit allows more power. In cap-and-climb mode a crossing that section
+14.6.2 would take is therefore also checked against the current limit at the
+voltage of its entry *e**. The rail's sample voltage after the crossing is
+taken as ``V_c`` raised by the proxy's voltage map over the code rise ``Δ_V =
+V(e*) − V(e)``, that is by ``Δ_V · VMAP_SLOPE / 256``, so that the load
+line's drop at the present current carries over. The power that the limit
+allows in addition at that voltage, in budget units, is formed as in the
+table below, with VMAP_SLOPE as active in cycle *E* + 1.
+
+====================  ==============================================================
+Quantity              Definition
+====================  ==============================================================
+``x_L``               ``msb(L_n) − 15``, from −15 to 12
+``L_m``               ``L_n · 2^(−x_L)``, 16 bits with bit 15 set (0 when ``L_n`` = 0)
+``U_1``               ``(L_m · VMAP_SLOPE) >> 16``
+``U_2``               ``(U_1 · GAIN_C) >> 16``
+``U``                 ``(U_2 · Δ_V) · 2^(x_L − P_SHIFT)``, rounded down
+``H_X``               ``min(65535, H_I + U)``, or 65535 when ``W_I`` = 65535 or
+                      ``telem.stale[0]`` was high in cycle *E* + 1
+====================  ==============================================================
+
+``U_2 · 2^x_L`` is ``I_L · n · VMAP_SLOPE · GAIN_C / 2^32``, the power per
+voltage code at the current limit over *n* samples, and ``H_X`` is the room
+under ``I_L`` times the target voltage. The crossing passes the check when
+``D_R ≤ H_X`` (section 14.6.1). While the present current is within
+``I_L``, this is the same as requiring that the present compute power plus
+the crossing's rail change stay within ``I_L`` times the target voltage. A
+crossing that fails is refused as in section 14.6.2, so its members are
+parked at ``F(e)`` and ask nothing (section 14.7.5).
+The check leaves out the steps of the members, because it is decided before
+the level costs are formed, and the levels can halve every step but not the
+rail change. The steps are still charged against H by the level fit. Every
+shift truncates, so ``U`` never exceeds the exact value.
+
+A ``W_I`` of 65535 means that the present room is beyond what the check
+resolves, and a crossing then passes it. In energy-efficiency mode no
+crossing is checked against the current limit.
 
 14.7.2 Levels
 ~~~~~~~~~~~~~
@@ -2748,8 +2791,10 @@ Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 +
 Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 163 + 32c
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
-Estimate request                                     *E* + 392
+Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
+Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
+Room at the target voltage ``H_X``                   at *W* + 1
 Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
