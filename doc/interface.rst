@@ -2662,22 +2662,32 @@ Quantity              Definition
 ``U_1``               ``(L_m · VMAP_SLOPE) >> 16``
 ``U_2``               ``(U_1 · GAIN_C) >> 16``
 ``U``                 ``(U_2 · Δ_V) · 2^(x_L − P_SHIFT)``, rounded down
-``H_X``               ``min(65535, H_I + U)``, or 65535 when ``W_I`` = 65535 or
+``F_P``               ``(Σ (P+_c + P−_c)) >> (1 + P_SHIFT)`` over the eight clusters,
+                      36 bits before the shift
+``H_X``               ``min(65535, H_I + U + F_P)``, or 65535 when ``W_I`` = 65535 or
                       ``telem.stale[0]`` was high in cycle *E* + 1
 ====================  ==============================================================
 
 ``U_2 · 2^x_L`` is ``I_L · n · VMAP_SLOPE · GAIN_C / 2^32``, the power per
-voltage code at the current limit over *n* samples, and ``H_X`` is the room
-under ``I_L`` times the target voltage. The crossing passes the check when
-``D_R ≤ H_X`` (section 14.6.1). While the present current is within
-``I_L``, this is the same as requiring that the present compute power plus
-the crossing's rail change stay within ``I_L`` times the target voltage. A
-crossing that fails is refused as in section 14.6.2, so its members are
-parked at ``F(e)`` and ask nothing (section 14.7.5).
-The check leaves out the steps of the members, because it is decided before
-the level costs are formed, and the levels can halve every step but not the
-rail change. The steps are still charged against H by the level fit. Every
-shift truncates, so ``U`` never exceeds the exact value.
+voltage code at the current limit over *n* samples, so ``H_I + U`` is the
+room under ``I_L`` times the target voltage. ``F_P`` is the clusters' own
+power over the pair (section 14.4.1), the most that steps down could free.
+The crossing passes the check when ``D_R ≤ H_X`` (section 14.6.1). While the
+present current is within ``I_L``, this requires that the compute power that
+no cluster's step removes, plus the crossing's rail change, stay within
+``I_L`` times the target voltage. A crossing that fails is refused as in
+section 14.6.2, so its members are parked at ``F(e)`` and ask nothing
+(section 14.7.5).
+
+``F_P`` is counted because a refused crossing no longer asks, and λ then
+never rises far enough to move a poorer cluster down and make room under the
+current limit. Without it a crossing at the current limit was refused in
+every pair, and the climber stayed at entry 12 of the current-limit scenario
+with λ falling to its floor. The check also leaves out the members' steps,
+because it is decided before the level costs are formed, and the levels can
+halve every step but not the rail change. The steps and the rail change are
+still charged against H by the level fit. Every shift truncates, so ``U``
+never exceeds the exact value.
 
 A ``W_I`` of 65535 means that the present room is beyond what the check
 resolves, and a crossing then passes it. In energy-efficiency mode no
@@ -2792,6 +2802,7 @@ Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 16
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
+Power of cluster *c* added to ``F_P``                at *E* + 132 + 32c
 Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
 Room at the target voltage ``H_X``                   at *W* + 1
