@@ -44,7 +44,7 @@ interface lyr_cfg_if;
   modport arb      (input enable, arb_cfg, vf, safe);
   modport dvfs     (input enable, safe_req, fault_clear, table_write, dvfs_cfg, arb_cfg, vf, safe);
   modport droop    (input enable, droop_cfg);
-  modport climb    (input enable, commit, climb_cfg, arb_cfg, limit_cfg, telem_cfg, vf);
+  modport climb    (input enable, commit, climb_cfg, arb_cfg, limit_cfg, telem_cfg, proxy_cfg, vf);
   modport therm    (input enable, therm_cfg, zone_map);
   modport proxy    (input enable, proxy_cfg, leak, act_weight);
   modport log      (input enable, log_cfg, arb_cfg, vf);

@@ -21,6 +21,9 @@ module lyr_climb_budget
     input logic first,
     input logic go,
     input logic pair_valid,
+    input logic grad_on,
+    input logic [4:0] grad_slot,
+    input logic [CLUSTER_IDX_W-1:0] grad_cluster,
 
     // Settings and tables
     input logic                              effic,
@@ -51,12 +54,15 @@ module lyr_climb_budget
     // Pair sums
     input count_t                                samples,
     input logic   [             1:0][PSUM_W-1:0] total_sum,
+    input logic   [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] cluster_sum,
     input logic   [1:0][CLIMB_ISUM_W-1:0]        current_sum,
     input sample_t                               voltage_now,
     input sample_t                               current_now,
     input logic                                  current_stale,
     input sample_t                               current_limit,
+    input sample_t                               current_guard,
     input logic   [         GAIN_W-1:0]          compute_gain,
+    input logic   [                 15:0]        vmap_slope,
     input logic   [NUM_CLUSTERS-1:0]             sign_next,
 
     // Rail estimates
@@ -376,14 +382,13 @@ module lyr_climb_budget
   logic  [ PSUM_W-1:0] rail_weight_q;
   logic  [   PSUM_W:0] weight_band_q;
   head_t               headroom_q;
-  sample_t             voltage_q;
-  sample_t             current_q;
-  sample_t             limit_current_q;
-  logic  [ GAIN_W-1:0] gain_q;
-  logic  [       15:0] current_room_q;
-  logic  [       15:0] volt_room_q;
+  logic  [       15:0] cross_room_q;
+  logic                head_mul_en;
+  logic  [  MUL_W-1:0] head_mul_x;
+  logic  [  MUL_W-1:0] head_mul_y;
 
   lyr_climb_headroom #(
+      .MUL_W (MUL_W),
       .PROD_W(PROD_W),
       .PSUM_W(PSUM_W),
       .SLOT_W(SLOT_W),
@@ -392,6 +397,10 @@ module lyr_climb_budget
       .clk             (clk),
       .rst_n           (rst_n),
       .first           (first),
+      .grad_on         (grad_on),
+      .grad_slot       (grad_slot),
+      .grad_cluster    (grad_cluster),
+      .est_req         (est_req_q),
       .taken           (taken),
       .post_on         (post_q),
       .slot            (post_count_q),
@@ -401,12 +410,17 @@ module lyr_climb_budget
       .est_valid       (est_valid),
       .est_rail        (est_rail),
       .total_sum       (total_sum),
+      .cluster_sum     (cluster_sum),
+      .samples         (samples),
       .current_sum     (current_sum),
       .voltage_now     (voltage_now),
       .current_now     (current_now),
       .current_stale   (current_stale),
       .current_limit   (current_limit),
+      .current_guard   (current_guard),
       .compute_gain    (compute_gain),
+      .vmap_slope      (vmap_slope),
+      .est_vcode       (est_vcode_q),
       .product         (product),
       .present         (present_q),
       .rail_diff       (rail_diff_q),
@@ -414,12 +428,10 @@ module lyr_climb_budget
       .rail_weight     (rail_weight_q),
       .weight_band     (weight_band_q),
       .headroom        (headroom_q),
-      .voltage         (voltage_q),
-      .current         (current_q),
-      .limit_current   (limit_current_q),
-      .gain            (gain_q),
-      .current_room    (current_room_q),
-      .voltage_room    (volt_room_q)
+      .cross_room      (cross_room_q),
+      .mul_en          (head_mul_en),
+      .mul_x           (head_mul_x),
+      .mul_y           (head_mul_y)
   );
 
 
@@ -501,7 +513,8 @@ module lyr_climb_budget
       take_up_q   <= 1'b0;
       take_down_q <= 1'b0;
     end else if (en_decide) begin
-      take_up_q <= cand_up_q && present_q && (effic ? all_elastic : gain_wins_q);
+      take_up_q <= cand_up_q && present_q &&
+                   (effic ? all_elastic : (gain_wins_q && (rail_cost_q <= cross_room_q)));
       take_down_q <= cand_down_q && present_q && ((member_q & ~going_down) == '0) && ($signed(
           {1'b0, rail_weight_q}
       ) > $signed(
@@ -663,7 +676,11 @@ module lyr_climb_budget
     mul_en = 1'b0;
     mul_x  = '0;
     mul_y  = '0;
-    if (at_post(post_q, post_count_q, 2)) begin
+    if (head_mul_en) begin
+      mul_en = 1'b1;
+      mul_x  = head_mul_x;
+      mul_y  = head_mul_y;
+    end else if (at_post(post_q, post_count_q, 2)) begin
       mul_en = 1'b1;
       mul_x  = rail_diff_q;
       mul_y  = samples;
@@ -679,22 +696,6 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = lambda;
       mul_y  = rail_cost_q;
-    end else if (at_post(post_q, post_count_q, 6)) begin
-      mul_en = 1'b1;
-      mul_x  = MUL_W'(limit_current_q);
-      mul_y  = samples;
-    end else if (at_post(post_q, post_count_q, 7)) begin
-      mul_en = 1'b1;
-      mul_x  = MUL_W'(current_q);
-      mul_y  = samples;
-    end else if (at_post(post_q, post_count_q, 16)) begin
-      mul_en = 1'b1;
-      mul_x  = current_room_q;
-      mul_y  = MUL_W'(voltage_q);
-    end else if (at_post(post_q, post_count_q, 19)) begin
-      mul_en = 1'b1;
-      mul_x  = volt_room_q;
-      mul_y  = gain_q;
     end else if (gain_sel) begin
       mul_en = 1'b1;
       mul_x  = gain[gain_cluster][GRAD_W-1] ? -gain[gain_cluster] : gain[gain_cluster];

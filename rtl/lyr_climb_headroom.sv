@@ -6,6 +6,7 @@ module lyr_climb_headroom
   import lyr_pkg::*;
   import lyr_climb_pkg::*;
 #(
+    parameter int unsigned MUL_W  = 16,
     parameter int unsigned PROD_W = 32,
     parameter int unsigned PSUM_W = 32,
     parameter int unsigned SLOT_W = 8,
@@ -15,10 +16,14 @@ module lyr_climb_headroom
     input logic rst_n,
 
     // Schedule
-    input logic              first,
-    input logic              taken,
-    input logic              post_on,
-    input logic [SLOT_W-1:0] slot,
+    input logic                     first,
+    input logic                     grad_on,
+    input logic [              4:0] grad_slot,
+    input logic [CLUSTER_IDX_W-1:0] grad_cluster,
+    input logic                     est_req,
+    input logic                     taken,
+    input logic                     post_on,
+    input logic [       SLOT_W-1:0] slot,
 
     // Settings
     input logic [ 5:0] cfg_p_shift,
@@ -29,12 +34,17 @@ module lyr_climb_headroom
     input logic                           est_valid,
     input pwr_t    [                 1:0] est_rail,
     input logic    [1:0][     PSUM_W-1:0] total_sum,
+    input logic    [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] cluster_sum,
+    input count_t                         samples,
     input logic    [1:0][CLIMB_ISUM_W-1:0] current_sum,
     input sample_t                        voltage_now,
     input sample_t                        current_now,
     input logic                           current_stale,
     input sample_t                        current_limit,
+    input sample_t                        current_guard,
     input logic    [          GAIN_W-1:0] compute_gain,
+    input logic    [                15:0] vmap_slope,
+    input vcode_t  [                 1:0] est_vcode,
     input logic    [          PROD_W-1:0] product,
 
     // Terms for the crossings, the levels and the multiplier
@@ -44,12 +54,10 @@ module lyr_climb_headroom
     output logic        [PSUM_W-1:0] rail_weight,
     output logic        [  PSUM_W:0] weight_band,
     output logic signed [HEAD_W-1:0] headroom,
-    output sample_t                  voltage,
-    output sample_t                  current,
-    output sample_t                  limit_current,
-    output logic        [GAIN_W-1:0] gain,
-    output logic        [      15:0] current_room,
-    output logic        [      15:0] voltage_room
+    output logic        [      15:0] cross_room,
+    output logic                     mul_en,
+    output logic        [ MUL_W-1:0] mul_x,
+    output logic        [ MUL_W-1:0] mul_y
 );
 
   localparam logic [15:0] SAT16 = 16'hFFFF;
@@ -188,27 +196,48 @@ module lyr_climb_headroom
   end
 
   // ==========================================================================
-  // Current term of the headroom: slots 6 to 22
+  // Current term and the room at a crossing's voltage
   // ==========================================================================
-  // The compute current limit less the present current, both times n, in the
-  // power unit at the present compute voltage, as the telemetry forms a rail
-  // power. Stale telemetry holds old samples, so the term is left out then.
-  localparam int unsigned IN_W = SAMPLE_W + COUNT_W;
+  // The products run in the free slots at the head of the gradient pass, and
+  // the last one in the cycle of the estimate request, so that the room is
+  // ready for the crossing decision. Stale telemetry holds old samples, so
+  // the term is left out then.
+  localparam int unsigned IN_W      = SAMPLE_W + COUNT_W;
+  localparam int unsigned EXP_W     = $clog2(IN_W);
+  localparam int unsigned MANT_W    = 16;
+  localparam int unsigned ROOM_W    = PROD_W + IN_W;
+  localparam int unsigned CLUSTER_W = PSUM_W + 4;
 
-  sample_t              voltage_q;
-  sample_t              current_q;
-  sample_t              limit_current_q;
-  logic [GAIN_W-1:0]    gain_q;
-  logic                 stale_q;
-  logic [     IN_W-1:0] limit_n_q;
-  logic [     IN_W-1:0] latest_n_q;
-  logic [         15:0] current_room_q;
-  logic [         15:0] volt_room_q;
-  logic [       IN_W:0] pair_total;
-  logic [     IN_W-1:0] current_pair_q;
-  logic [     IN_W-1:0] current_present_q;
-  logic [   PROD_W-1:0] volt_room;
-  logic [         15:0] term_shifted;
+  function automatic logic at_head(input logic on, input logic [CLUSTER_IDX_W-1:0] cluster,
+                                   input logic [4:0] count, input logic [4:0] k);
+    return on && (cluster == '0) && (count == k);
+  endfunction
+
+  sample_t                voltage_q;
+  sample_t                current_q;
+  sample_t                limit_current_q;
+  logic   [   GAIN_W-1:0] gain_q;
+  logic                   stale_q;
+  logic   [     IN_W-1:0] limit_n_q;
+  logic   [     IN_W-1:0] latest_n_q;
+  logic   [         15:0] current_room_q;
+  logic   [         15:0] volt_room_q;
+  logic   [       IN_W:0] pair_total;
+  logic   [     IN_W-1:0] current_pair_q;
+  logic   [     IN_W-1:0] current_present_q;
+  logic   [   PROD_W-1:0] volt_room;
+  logic   [         15:0] term_shifted;
+  logic   [   MANT_W-1:0] scale_q;
+  logic   [    EXP_W-1:0] exponent_q;
+  logic   [   MANT_W-1:0] mantissa;
+  logic   [    EXP_W-1:0] exponent;
+  logic   [         15:0] cross_room_q;
+  logic   [CLUSTER_W-1:0] cluster_total_q;
+  logic   [CLUSTER_W-1:0] cluster_pair;
+  logic   [   ROOM_W-1:0] freed;
+  logic   [   ROOM_W-1:0] allowance;
+  logic   [   ROOM_W-1:0] room_sum;
+  logic   [          7:0] code_rise;
   logic                 en_current_in;
   logic                 en_limit_n;
   logic                 en_latest_n;
@@ -217,21 +246,32 @@ module lyr_climb_headroom
   logic                 en_current_room;
   logic                 en_volt_room;
   logic                 en_current_term;
+  logic                 en_exponent;
+  logic                 en_scale;
+  logic                 en_cross_room;
+  logic                 en_cluster_total;
 
-  assign en_current_in   = first;
-  assign en_limit_n      = at_post(post_on, slot, 8);
-  assign en_latest_n     = at_post(post_on, slot, 9);
-  assign en_current_pair = at_post(post_on, slot, 10);
-  assign en_current_present = at_post(post_on, slot, 11);
-  assign en_current_room = at_post(post_on, slot, 12);
-  assign en_volt_room    = at_post(post_on, slot, 18);
-  assign en_current_term = at_post(post_on, slot, 21);
-  assign en_current_min  = at_post(post_on, slot, 22);
+  // Slots of the gradient pass: selects 0, 1, 4, 6, 17 and 18
+  assign en_current_in      = first;
+  assign en_current_pair    = at_head(grad_on, grad_cluster, grad_slot, 5'd0);
+  assign en_limit_n         = at_head(grad_on, grad_cluster, grad_slot, 5'd2);
+  assign en_latest_n        = at_head(grad_on, grad_cluster, grad_slot, 5'd3);
+  assign en_exponent        = at_head(grad_on, grad_cluster, grad_slot, 5'd3);
+  assign en_current_present = at_head(grad_on, grad_cluster, grad_slot, 5'd4);
+  assign en_current_room    = at_head(grad_on, grad_cluster, grad_slot, 5'd5);
+  assign en_volt_room       = at_head(grad_on, grad_cluster, grad_slot, 5'd8);
+  assign en_current_term    = at_head(grad_on, grad_cluster, grad_slot, 5'd20);
+  assign en_scale           = at_head(grad_on, grad_cluster, grad_slot, 5'd3) ||
+                              at_head(grad_on, grad_cluster, grad_slot, 5'd6) ||
+                              at_head(grad_on, grad_cluster, grad_slot, 5'd19);
+  assign en_cluster_total   = grad_on && (grad_slot == 5'd0);
+  assign en_cross_room      = at_post(post_on, slot, 1);
+  assign en_current_min     = at_post(post_on, slot, 22);
 
-  assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
-  assign volt_room       = product >> 8;
-  assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
-  assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
+  assign pair_total    = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
+  assign volt_room     = product >> 8;
+  assign term_shifted  = product[PROD_W-1:16] >> cfg_p_shift;
+  assign current_binds = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,7 +283,7 @@ module lyr_climb_headroom
     end else if (en_current_in) begin
       voltage_q       <= voltage_now;
       current_q       <= current_now;
-      limit_current_q <= current_limit;
+      limit_current_q <= (current_limit > current_guard) ? current_limit - current_guard : '0;
       gain_q          <= compute_gain;
       stale_q         <= current_stale;
     end
@@ -313,6 +353,105 @@ module lyr_climb_headroom
     end
   end
 
+  // Limit times n to a 16-bit mantissa with its top bit set
+  always_comb begin
+    exponent = '0;
+    for (int i = 0; i < IN_W; i++) begin
+      if (limit_n_q[i]) begin
+        exponent = EXP_W'(i);
+      end
+    end
+    if (exponent >= EXP_W'(MANT_W - 1)) begin
+      mantissa = MANT_W'(limit_n_q >> (exponent - EXP_W'(MANT_W - 1)));
+    end else begin
+      mantissa = MANT_W'(limit_n_q << (EXP_W'(MANT_W - 1) - exponent));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exponent_q <= '0;
+    end else if (en_exponent) begin
+      exponent_q <= exponent;
+    end
+  end
+
+  // One register carries the mantissa, then U_1, then U_2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+    end else if (en_scale) begin
+      scale_q <= at_head(grad_on, grad_cluster, grad_slot, 5'd3) ? mantissa
+                                                                  : product[PROD_W-1:16];
+    end
+  end
+
+  // Both halves' power of every cluster, one cluster per gradient slot 0
+  assign cluster_pair = CLUSTER_W'(cluster_sum[0][grad_cluster]) +
+                        CLUSTER_W'(cluster_sum[1][grad_cluster]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cluster_total_q <= '0;
+    end else if (en_cluster_total) begin
+      cluster_total_q <= ((grad_cluster == '0) ? '0 : cluster_total_q) + cluster_pair;
+    end
+  end
+
+  // Room under the limit at the target voltage, with the clusters' own power
+  // counted as freed. The product is U_2 times the code rise, and the
+  // mantissa's exponent less 15 and P_SHIFT scale it.
+  assign allowance = (ROOM_W'(product) << exponent_q) >> (7'(MANT_W - 1) + 7'(cfg_p_shift));
+  assign freed     = ROOM_W'(cluster_total_q >> (7'd1 + 7'(cfg_p_shift)));
+  assign room_sum  = allowance + freed + ROOM_W'(current_term_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cross_room_q <= '0;
+    end else if (en_cross_room) begin
+      if (stale_q || (volt_room_q == SAT16) || (room_sum > ROOM_W'(SAT16))) begin
+        cross_room_q <= SAT16;
+      end else begin
+        cross_room_q <= room_sum[15:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Multiplier operands
+  // ==========================================================================
+  assign code_rise = (est_vcode[1] > est_vcode[0]) ? est_vcode[1] - est_vcode[0] : '0;
+
+  always_comb begin
+    mul_en = 1'b1;
+    mul_x  = '0;
+    mul_y  = '0;
+    if (est_req) begin
+      mul_x = scale_q;
+      mul_y = MUL_W'(code_rise);
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd0)) begin
+      mul_x = MUL_W'(limit_current_q);
+      mul_y = samples;
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd1)) begin
+      mul_x = MUL_W'(current_q);
+      mul_y = samples;
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd4)) begin
+      mul_x = scale_q;
+      mul_y = vmap_slope;
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd6)) begin
+      mul_x = current_room_q;
+      mul_y = MUL_W'(voltage_q);
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd17)) begin
+      mul_x = scale_q;
+      mul_y = gain_q;
+    end else if (at_head(grad_on, grad_cluster, grad_slot, 5'd18)) begin
+      mul_x = volt_room_q;
+      mul_y = gain_q;
+    end else begin
+      mul_en = 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -322,11 +461,6 @@ module lyr_climb_headroom
   assign rail_weight   = rail_weight_q;
   assign weight_band   = weight_band_q;
   assign headroom      = headroom_q;
-  assign voltage       = voltage_q;
-  assign current       = current_q;
-  assign limit_current = limit_current_q;
-  assign gain          = gain_q;
-  assign current_room  = current_room_q;
-  assign voltage_room  = volt_room_q;
+  assign cross_room    = cross_room_q;
 
 endmodule
