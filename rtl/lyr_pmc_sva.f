@@ -13,6 +13,7 @@ rtl/sva/lyr_proxy_sva.sv
 rtl/sva/lyr_climb_sva.sv
 rtl/sva/lyr_climb_pair_sva.sv
 rtl/sva/lyr_climb_request_sva.sv
+rtl/sva/lyr_climb_headroom_sva.sv
 rtl/sva/lyr_therm_sva.sv
 rtl/sva/lyr_droop_sva.sv
 rtl/sva/lyr_log_sva.sv
