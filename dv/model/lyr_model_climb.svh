@@ -215,7 +215,9 @@ class climb_inputs;
   int          i_med;
   bit          stale;
   int          ilimit;
+  int          iguard;
   int          gain;
+  int          vmap_slope;
 
   function new();
     cfg = new();
@@ -242,7 +244,9 @@ class climb_inputs;
     i_med         = 0;
     stale         = 1'b1;
     ilimit        = 'hFFF;
+    iguard        = 0;
     gain          = 0;
+    vmap_slope    = 100;
   endfunction
 endclass
 
@@ -412,7 +416,10 @@ class climb_model;
   bit       job_stale;
   int       job_ilimit;
   int       job_gain;
+  int       job_vmap_slope;
   longint   current_term;
+  longint   cross_room;
+  int       current_refusals;
   int       job_count    [2];
   bit [7:0] kept;
   bit [7:0] elastic;
@@ -548,6 +555,7 @@ class climb_model;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
     current_limited  = 0;
+    current_refusals = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -900,8 +908,9 @@ class climb_model;
     job_voltage = in.v_med;
     job_current = in.i_med;
     job_stale   = in.stale;
-    job_ilimit  = in.ilimit;
+    job_ilimit  = max_int(0, in.ilimit - in.iguard);
     job_gain    = in.gain;
+    job_vmap_slope = in.vmap_slope;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
@@ -1252,6 +1261,55 @@ class climb_model;
       absent_estimates++;
     end
 
+    // Current term, and the room under the current limit at the voltage of
+    // the entry that a crossing up needs
+    begin
+      longint limit_n;
+      longint latest_n;
+      longint pair_n;
+      longint room;
+      longint volt_room;
+      longint mant;
+      longint unit_1;
+      longint unit_2;
+      longint rise;
+      longint allowance;
+      longint freed;
+      int     top_bit;
+      limit_n   = longint'(job_ilimit) * n;
+      latest_n  = longint'(job_current) * n;
+      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
+      if (pair_n > latest_n) latest_n = pair_n;
+      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
+      volt_room = min_long(65535, (room * job_voltage) >> 8);
+      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
+
+      top_bit = msb(limit_n);
+      if (top_bit < 0) begin
+        mant    = 0;
+        top_bit = 15;
+      end else if (top_bit >= 15) begin
+        mant = limit_n >> (top_bit - 15);
+      end else begin
+        mant = limit_n << (15 - top_bit);
+      end
+      unit_1 = (mant * job_vmap_slope) >> 16;
+      unit_2 = (unit_1 * job_gain) >> 16;
+      rise   = max_int(0, job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e));
+      if (top_bit - 15 - job_cfg.p_shift >= 0) begin
+        allowance = (unit_2 * rise) << (top_bit - 15 - job_cfg.p_shift);
+      end else if (15 + job_cfg.p_shift - top_bit >= 63) begin
+        allowance = 0;
+      end else begin
+        allowance = (unit_2 * rise) >> (15 + job_cfg.p_shift - top_bit);
+      end
+      freed = 0;
+      for (int c = 0; c < 8; c++) freed += job_power[0][c] + job_power[1][c];
+      freed      = freed >> (1 + job_cfg.p_shift);
+      cross_room = min_long(65535, current_term + allowance + freed);
+      if (job_stale || volt_room == 65535) cross_room = 65535;
+    end
+
     // Crossing up
     if (pair_ended && full_entry > e) begin
       members = 0;
@@ -1262,12 +1320,16 @@ class climb_model;
           gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
         end
       end
-      if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
+      if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band &&
+                         rail_change <= cross_room) ||
                         (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0))) begin
         crossed_up = 1'b1;
         crossings_up++;
       end else begin
         refusals++;
+        if (estimates && job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) begin
+          current_refusals++;
+        end
         if (estimates && job_cfg.mode == 2) inelastic_refusals++;
         for (int c = 0; c < 8; c++) begin
           if (members[c]) begin
@@ -1305,23 +1367,9 @@ class climb_model;
     headroom = a_term - ((b_term > c_term) ? b_term : c_term);
 
     // Current term, left out while compute telemetry is stale
-    begin
-      longint limit_n;
-      longint latest_n;
-      longint pair_n;
-      longint room;
-      longint volt_room;
-      limit_n   = longint'(job_ilimit) * n;
-      latest_n  = longint'(job_current) * n;
-      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
-      if (pair_n > latest_n) latest_n = pair_n;
-      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
-      volt_room = min_long(65535, (room * job_voltage) >> 8);
-      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
-      if (!job_stale && current_term < headroom) begin
-        headroom = current_term;
-        current_limited++;
-      end
+    if (!job_stale && current_term < headroom) begin
+      headroom = current_term;
+      current_limited++;
     end
 
     // Lowest level that fits

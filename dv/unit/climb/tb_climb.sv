@@ -477,7 +477,9 @@ module tb_climb;
     inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
     inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
     inputs.ilimit        = int'(cfg_bus.limit_cfg.ilimit);
+    inputs.iguard        = int'(cfg_bus.limit_cfg.iguard);
     inputs.gain          = int'(cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
+    inputs.vmap_slope    = int'(cfg_bus.proxy_cfg.vmap_slope);
   endfunction
 
   task automatic check_outputs();
@@ -1511,6 +1513,8 @@ module tb_climb;
     cfg_bus.limit_cfg   = default_limit();
     cfg_bus.telem_cfg   = '0;
     cfg_bus.telem_cfg.gain = {NUM_RAILS{16'h4000}};
+    cfg_bus.proxy_cfg   = '0;
+    cfg_bus.proxy_cfg.vmap_slope = 16'd100;
     staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
