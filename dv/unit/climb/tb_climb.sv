@@ -1402,6 +1402,40 @@ module tb_climb;
     if (model.last_record.cost != 0) error("a step went up with the current over ILIMIT");
   endtask
 
+  // Crossings up under a current limit. Clusters of little power climb at a
+  // low λ with the current a little below ILIMIT less IGUARD, so that their
+  // steps fit, while a stretched rail change exceeds the room at the target
+  // voltage. The current then falls away and the crossings pass the check.
+  task automatic test_current_cross();
+    cfg_limit_t limit;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 1);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value  = 20;
+    stale_value   = 1'b0;
+    voltage_value = 2000;
+    current_value = 1900;
+    limit         = cfg_bus.limit_cfg;
+    limit.ilimit  = sample_t'(2000);
+    limit.iguard  = sample_t'(40);
+    staged_limit  = limit;
+    commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
+    wait_pairs(1);
+    ceiling_value = 255;
+    est_stretch   = 40;
+    for (int n = 0; n < 12; n++) begin
+      current_value = 1880 + $urandom_range(60);
+      wait_pairs(1);
+    end
+    current_value = 1200;
+    est_stretch   = 1;
+    wait_pairs(8);
+    note($sformatf("%0d crossings refused by the current check, %0d crossings up",
+                   model.current_refusals, model.crossings_up));
+    expect_count("crossings refused by the current check", model.current_refusals, 1);
+    expect_count("crossings up", model.crossings_up, 1);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1425,6 +1459,7 @@ module tb_climb;
       "climb_unit_guard_commit":   test_guard_commit();
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
       "climb_unit_current_term":   test_current_term();
+      "climb_unit_current_cross":  test_current_cross();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
