@@ -268,10 +268,10 @@ module lyr_climb_headroom
   assign en_cross_room      = at_post(post_on, slot, 1);
   assign en_current_min     = at_post(post_on, slot, 22);
 
-  assign pair_total    = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
-  assign volt_room     = product >> 8;
-  assign term_shifted  = product[PROD_W-1:16] >> cfg_p_shift;
-  assign current_binds = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
+  assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
+  assign volt_room       = product >> 8;
+  assign term_shifted    = product[PROD_W-1:16] >> cfg_p_shift;
+  assign current_binds   = !stale_q && (head_t'({1'b0, current_term_q}) < headroom_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
