@@ -2657,7 +2657,7 @@ table below, with VMAP_SLOPE as active in cycle *E* + 1.
 ====================  ==============================================================
 Quantity              Definition
 ====================  ==============================================================
-``x_L``               ``msb(L_n) − 15``, from −15 to 12
+``x_L``               ``msb(L_n) − 15``, at most 12
 ``L_m``               ``L_n · 2^(−x_L)``, 16 bits with bit 15 set (0 when ``L_n`` = 0)
 ``U_1``               ``(L_m · VMAP_SLOPE) >> 16``
 ``U_2``               ``(U_1 · GAIN_C) >> 16``
