@@ -198,10 +198,10 @@ module lyr_climb_headroom
   // ==========================================================================
   // Current term and the room at a crossing's voltage
   // ==========================================================================
-  // The products run in the free slots at the head of the gradient pass, and
-  // the last one in the cycle of the estimate request, so that the room is
-  // ready for the crossing decision. Stale telemetry holds old samples, so
-  // the term is left out then.
+  // The products run in slots that the gradient pass leaves free in its first
+  // cluster, and the last one in the cycle of the estimate request, so that
+  // the room is ready for the crossing decision. Stale telemetry holds old
+  // samples, so the term is left out then.
   localparam int unsigned IN_W      = SAMPLE_W + COUNT_W;
   localparam int unsigned EXP_W     = $clog2(IN_W);
   localparam int unsigned MANT_W    = 16;
