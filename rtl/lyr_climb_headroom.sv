@@ -205,8 +205,9 @@ module lyr_climb_headroom
   localparam int unsigned IN_W      = SAMPLE_W + COUNT_W;
   localparam int unsigned EXP_W     = $clog2(IN_W);
   localparam int unsigned MANT_W    = 16;
-  localparam int unsigned ROOM_W    = PROD_W + IN_W;
   localparam int unsigned CLUSTER_W = PSUM_W + 4;
+  localparam int unsigned RISE_W    = MANT_W + 8;
+  localparam int unsigned WIDE_W    = RISE_W + 12;
 
   function automatic logic at_head(input logic on, input logic [CLUSTER_IDX_W-1:0] cluster,
                                    input logic [4:0] count, input logic [4:0] k);
@@ -228,15 +229,17 @@ module lyr_climb_headroom
   logic   [   PROD_W-1:0] volt_room;
   logic   [         15:0] term_shifted;
   logic   [   MANT_W-1:0] scale_q;
-  logic   [    EXP_W-1:0] exponent_q;
+  logic   [          6:0] shift_q;
   logic   [   MANT_W-1:0] mantissa;
   logic   [    EXP_W-1:0] exponent;
   logic   [         15:0] cross_room_q;
   logic   [CLUSTER_W-1:0] cluster_total_q;
   logic   [CLUSTER_W-1:0] cluster_pair;
-  logic   [   ROOM_W-1:0] freed;
-  logic   [   ROOM_W-1:0] allowance;
-  logic   [   ROOM_W-1:0] room_sum;
+  logic   [CLUSTER_W-1:0] freed;
+  logic   [         15:0] freed_q;
+  logic   [   WIDE_W-1:0] allowance;
+  logic   [         15:0] allowance_q;
+  logic   [         17:0] room_sum;
   logic   [          7:0] code_rise;
   logic                 en_current_in;
   logic                 en_limit_n;
@@ -248,6 +251,8 @@ module lyr_climb_headroom
   logic                 en_current_term;
   logic                 en_exponent;
   logic                 en_scale;
+  logic                 en_freed;
+  logic                 en_allowance;
   logic                 en_cross_room;
   logic                 en_cluster_total;
 
@@ -265,7 +270,10 @@ module lyr_climb_headroom
                               at_head(grad_on, grad_cluster, grad_slot, 5'd6) ||
                               at_head(grad_on, grad_cluster, grad_slot, 5'd19);
   assign en_cluster_total   = grad_on && (grad_slot == 5'd0);
-  assign en_cross_room      = at_post(post_on, slot, 1);
+  assign en_freed           = grad_on && (grad_cluster == CLUSTER_IDX_W'(NUM_CLUSTERS - 1)) &&
+                              (grad_slot == 5'd1);
+  assign en_allowance       = at_post(post_on, slot, 1);
+  assign en_cross_room      = at_post(post_on, slot, 2);
   assign en_current_min     = at_post(post_on, slot, 22);
 
   assign pair_total      = {1'b0, current_sum[0]} + {1'b0, current_sum[1]};
@@ -368,11 +376,13 @@ module lyr_climb_headroom
     end
   end
 
+  // Right shift that turns U_2 times the code rise, taken times 2^12, into
+  // budget units: 12 less the exponent's 15 offset and P_SHIFT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      exponent_q <= '0;
+      shift_q <= '0;
     end else if (en_exponent) begin
-      exponent_q <= exponent;
+      shift_q <= 7'd27 - 7'(exponent) + 7'(cfg_p_shift);
     end
   end
 
@@ -398,18 +408,35 @@ module lyr_climb_headroom
     end
   end
 
+  assign freed = cluster_total_q >> (7'd1 + 7'(cfg_p_shift));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+    end else if (en_freed) begin
+      freed_q <= (freed > CLUSTER_W'(SAT16)) ? SAT16 : freed[15:0];
+    end
+  end
+
   // Room under the limit at the target voltage, with the clusters' own power
-  // counted as freed. The product is U_2 times the code rise, and the
-  // mantissa's exponent less 15 and P_SHIFT scale it.
-  assign allowance = (ROOM_W'(product) << exponent_q) >> (7'(MANT_W - 1) + 7'(cfg_p_shift));
-  assign freed     = ROOM_W'(cluster_total_q >> (7'd1 + 7'(cfg_p_shift)));
-  assign room_sum  = allowance + freed + ROOM_W'(current_term_q);
+  // counted as freed. The shift and the sum take a slot each, and every term
+  // saturates at 16 bits, which leaves the room's clamp unchanged.
+  assign allowance = {product[RISE_W-1:0], 12'd0} >> shift_q;
+  assign room_sum  = 18'(current_term_q) + 18'(freed_q) + 18'(allowance_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allowance_q <= '0;
+    end else if (en_allowance) begin
+      allowance_q <= (allowance > WIDE_W'(SAT16)) ? SAT16 : allowance[15:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cross_room_q <= '0;
     end else if (en_cross_room) begin
-      if (stale_q || (volt_room_q == SAT16) || (room_sum > ROOM_W'(SAT16))) begin
+      if (stale_q || (volt_room_q == SAT16) || (room_sum > 18'(SAT16))) begin
         cross_room_q <= SAT16;
       end else begin
         cross_room_q <= room_sum[15:0];

@@ -19,6 +19,7 @@ module lyr_climb_headroom_sva
     input logic [PROD_W-1:0] product,
     input logic              en_current_in,
     input logic              en_scale_first,
+    input logic              en_allowance,
     input logic              en_cross_room,
     input logic [ MUL_W-1:0] scale,
     input logic [       7:0] code_rise,
@@ -48,7 +49,7 @@ module lyr_climb_headroom_sva
   // No other product may land in between, whenever the estimates arrive.
   a_allowance_product :
   assert property (@(posedge clk) disable iff (!rst_n)
-    en_cross_room |-> (product == (PROD_W'(scale) * PROD_W'(code_rise))))
+    en_allowance |-> (product == (PROD_W'(scale) * PROD_W'(code_rise))))
   else $error("product at the crossing room is %0d, not the allowance %0d times %0d", product,
               scale, code_rise);
 
@@ -88,6 +89,7 @@ bind lyr_climb_headroom lyr_climb_headroom_sva #(
     .product       (product),
     .en_current_in (en_current_in),
     .en_scale_first(en_exponent),
+    .en_allowance  (en_allowance),
     .en_cross_room (en_cross_room),
     .scale         (scale_q),
     .code_rise     (code_rise),
