@@ -2805,7 +2805,7 @@ Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
 Power of cluster *c* added to ``F_P``                at *E* + 132 + 32c
 Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
-Room at the target voltage ``H_X``                   at *W* + 1
+Room at the target voltage ``H_X``                   at *W* + 2
 Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
