@@ -234,7 +234,7 @@ module lyr_climb_headroom
   logic   [    EXP_W-1:0] exponent;
   logic   [         15:0] cross_room_q;
   logic   [CLUSTER_W-1:0] cluster_total_q;
-  logic   [     PSUM_W:0] cluster_pair_q;
+  logic   [   PSUM_W-1:0] cluster_word_q;
   logic   [CLUSTER_W-1:0] freed;
   logic   [         15:0] freed_q;
   logic   [   WIDE_W-1:0] allowance;
@@ -254,7 +254,7 @@ module lyr_climb_headroom
   logic                 en_freed;
   logic                 en_allowance;
   logic                 en_cross_room;
-  logic                 en_cluster_pair;
+  logic                 en_cluster_word;
   logic                 en_cluster_total;
 
   // Slots of the gradient pass: selects 0, 1, 4, 6, 17 and 18
@@ -270,10 +270,10 @@ module lyr_climb_headroom
   assign en_scale           = at_head(grad_on, grad_cluster, grad_slot, 5'd3) ||
                               at_head(grad_on, grad_cluster, grad_slot, 5'd6) ||
                               at_head(grad_on, grad_cluster, grad_slot, 5'd19);
-  assign en_cluster_pair    = grad_on && (grad_slot == 5'd0);
-  assign en_cluster_total   = grad_on && (grad_slot == 5'd1);
+  assign en_cluster_word    = grad_on && (grad_slot <= 5'd1);
+  assign en_cluster_total   = grad_on && ((grad_slot == 5'd1) || (grad_slot == 5'd2));
   assign en_freed           = grad_on && (grad_cluster == CLUSTER_IDX_W'(NUM_CLUSTERS - 1)) &&
-                              (grad_slot == 5'd2);
+                              (grad_slot == 5'd3);
   assign en_allowance       = at_post(post_on, slot, 1);
   assign en_cross_room      = at_post(post_on, slot, 2);
   assign en_current_min     = at_post(post_on, slot, 22);
@@ -398,13 +398,13 @@ module lyr_climb_headroom
     end
   end
 
-  // Both halves' power of every cluster, selected in slot 0 of its gradient
-  // pass and added in slot 1
+  // Each cluster's power of the two halves, selected in slots 0 and 1 of its
+  // gradient pass and added one slot later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cluster_pair_q <= '0;
-    end else if (en_cluster_pair) begin
-      cluster_pair_q <= {1'b0, cluster_sum[0][grad_cluster]} + {1'b0, cluster_sum[1][grad_cluster]};
+      cluster_word_q <= '0;
+    end else if (en_cluster_word) begin
+      cluster_word_q <= cluster_sum[grad_slot[0]][grad_cluster];
     end
   end
 
@@ -412,7 +412,11 @@ module lyr_climb_headroom
     if (!rst_n) begin
       cluster_total_q <= '0;
     end else if (en_cluster_total) begin
-      cluster_total_q <= ((grad_cluster == '0) ? '0 : cluster_total_q) + CLUSTER_W'(cluster_pair_q);
+      if ((grad_cluster == '0) && (grad_slot == 5'd1)) begin
+        cluster_total_q <= CLUSTER_W'(cluster_word_q);
+      end else begin
+        cluster_total_q <= cluster_total_q + CLUSTER_W'(cluster_word_q);
+      end
     end
   end
 
