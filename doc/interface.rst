@@ -2802,7 +2802,8 @@ Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 16
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
-Power of cluster *c* added to ``F_P``                at *E* + 133 + 32c
+Power of cluster *c* added to ``F_P``                at *E* + 133 + 32c and
+                                                     *E* + 134 + 32c
 Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
 Room at the target voltage ``H_X``                   at *W* + 2
