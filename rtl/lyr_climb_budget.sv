@@ -21,6 +21,9 @@ module lyr_climb_budget
     input logic first,
     input logic go,
     input logic pair_valid,
+    input logic grad_on,
+    input logic [4:0] grad_slot,
+    input logic [CLUSTER_IDX_W-1:0] grad_cluster,
 
     // Settings and tables
     input logic                              effic,
@@ -53,12 +56,15 @@ module lyr_climb_budget
     // Pair sums
     input count_t                                samples,
     input logic   [             1:0][PSUM_W-1:0] total_sum,
+    input logic   [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] cluster_sum,
     input logic   [1:0][CLIMB_ISUM_W-1:0]        current_sum,
     input sample_t                               voltage_now,
     input sample_t                               current_now,
     input logic                                  current_stale,
     input sample_t                               current_limit,
+    input sample_t                               current_guard,
     input logic   [         GAIN_W-1:0]          compute_gain,
+    input logic   [                 15:0]        vmap_slope,
     input logic   [NUM_CLUSTERS-1:0]             sign_next,
 
     // Rail estimates
@@ -238,14 +244,13 @@ module lyr_climb_budget
   logic  [ PSUM_W-1:0] rail_weight_q;
   logic  [   PSUM_W:0] weight_band_q;
   head_t               headroom_q;
-  sample_t             voltage_q;
-  sample_t             current_q;
-  sample_t             limit_current_q;
-  logic  [ GAIN_W-1:0] gain_q;
-  logic  [       15:0] current_room_q;
-  logic  [       15:0] volt_room_q;
+  logic  [       15:0] cross_room_q;
+  logic                head_mul_en;
+  logic  [  MUL_W-1:0] head_mul_x;
+  logic  [  MUL_W-1:0] head_mul_y;
 
   lyr_climb_headroom #(
+      .MUL_W (MUL_W),
       .PROD_W(PROD_W),
       .PSUM_W(PSUM_W),
       .SLOT_W(SLOT_W),
@@ -254,6 +259,10 @@ module lyr_climb_budget
       .clk             (clk),
       .rst_n           (rst_n),
       .first           (first),
+      .grad_on         (grad_on),
+      .grad_slot       (grad_slot),
+      .grad_cluster    (grad_cluster),
+      .est_req         (est_req),
       .taken           (taken),
       .post_on         (post_q),
       .slot            (post_count_q),
@@ -263,12 +272,17 @@ module lyr_climb_budget
       .est_valid       (est_valid),
       .est_rail        (est_rail),
       .total_sum       (total_sum),
+      .cluster_sum     (cluster_sum),
+      .samples         (samples),
       .current_sum     (current_sum),
       .voltage_now     (voltage_now),
       .current_now     (current_now),
       .current_stale   (current_stale),
       .current_limit   (current_limit),
+      .current_guard   (current_guard),
       .compute_gain    (compute_gain),
+      .vmap_slope      (vmap_slope),
+      .est_vcode       (est_vcode),
       .product         (product),
       .present         (present_q),
       .rail_diff       (rail_diff_q),
@@ -276,12 +290,10 @@ module lyr_climb_budget
       .rail_weight     (rail_weight_q),
       .weight_band     (weight_band_q),
       .headroom        (headroom_q),
-      .voltage         (voltage_q),
-      .current         (current_q),
-      .limit_current   (limit_current_q),
-      .gain            (gain_q),
-      .current_room    (current_room_q),
-      .voltage_room    (volt_room_q)
+      .cross_room      (cross_room_q),
+      .mul_en          (head_mul_en),
+      .mul_x           (head_mul_x),
+      .mul_y           (head_mul_y)
   );
 
 
@@ -339,6 +351,7 @@ module lyr_climb_budget
       .rail_weight  (rail_weight_q),
       .weight_band  (weight_band_q),
       .headroom     (headroom_q),
+      .cross_room   (cross_room_q),
       .est_req      (est_req),
       .est_vcode    (est_vcode),
       .mul_en       (cross_mul_en),
@@ -510,7 +523,11 @@ module lyr_climb_budget
     mul_en = 1'b0;
     mul_x  = '0;
     mul_y  = '0;
-    if (at_post(post_q, post_count_q, 2)) begin
+    if (head_mul_en) begin
+      mul_en = 1'b1;
+      mul_x  = head_mul_x;
+      mul_y  = head_mul_y;
+    end else if (at_post(post_q, post_count_q, 2)) begin
       mul_en = 1'b1;
       mul_x  = rail_diff_q;
       mul_y  = samples;
@@ -526,22 +543,6 @@ module lyr_climb_budget
       mul_en = 1'b1;
       mul_x  = lambda;
       mul_y  = rail_cost_q;
-    end else if (at_post(post_q, post_count_q, 6)) begin
-      mul_en = 1'b1;
-      mul_x  = MUL_W'(limit_current_q);
-      mul_y  = samples;
-    end else if (at_post(post_q, post_count_q, 7)) begin
-      mul_en = 1'b1;
-      mul_x  = MUL_W'(current_q);
-      mul_y  = samples;
-    end else if (at_post(post_q, post_count_q, 16)) begin
-      mul_en = 1'b1;
-      mul_x  = current_room_q;
-      mul_y  = MUL_W'(voltage_q);
-    end else if (at_post(post_q, post_count_q, 19)) begin
-      mul_en = 1'b1;
-      mul_x  = volt_room_q;
-      mul_y  = gain_q;
     end else if (cross_mul_en) begin
       mul_en = 1'b1;
       mul_x  = cross_mul_x;

@@ -58,6 +58,7 @@ module lyr_climb_cross
     input logic        [PSUM_W-1:0] rail_weight,
     input logic        [  PSUM_W:0] weight_band,
     input logic signed [HEAD_W-1:0] headroom,
+    input logic        [      15:0] cross_room,
 
     // Rail estimate request
     output logic         est_req,
@@ -488,7 +489,8 @@ module lyr_climb_cross
       pass_up_q   <= 1'b0;
       take_down_q <= 1'b0;
     end else if (en_decide) begin
-      pass_up_q <= cand_up_q && present && (effic ? all_elastic : gain_wins_q);
+      pass_up_q <= cand_up_q && present &&
+                   (effic ? all_elastic : (gain_wins_q && (rail_cost <= cross_room)));
       take_down_q <= cand_down_q && present && ((member_q & ~going_down) == '0) && ($signed(
           {1'b0, rail_weight}
       ) > $signed(
