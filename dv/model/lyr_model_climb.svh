@@ -214,7 +214,9 @@ class climb_inputs;
   int          i_med;
   bit          stale;
   int          ilimit;
+  int          iguard;
   int          gain;
+  int          vmap_slope;
 
   function new();
     cfg = new();
@@ -240,7 +242,9 @@ class climb_inputs;
     i_med         = 0;
     stale         = 1'b1;
     ilimit        = 'hFFF;
+    iguard        = 0;
     gain          = 0;
+    vmap_slope    = 'h100;
   endfunction
 endclass
 
@@ -269,6 +273,7 @@ class climb_pair_record;
   bit [7:0] poorer;
   longint   smallest_cost;
   longint   freed;
+  longint   target_room;
   int       level;
   int       final_entry;
   int       hi_fault;
@@ -417,7 +422,11 @@ class climb_model;
   int       job_current;
   bit       job_stale;
   int       job_ilimit;
+  int       job_iguard;
   int       job_gain;
+  int       job_vmap_slope;
+  longint   limit_current;
+  bit       room_unresolved;
   longint   current_term;
   int       job_count    [2];
   bit [7:0] kept;
@@ -458,6 +467,8 @@ class climb_model;
   int       crossings_down;
   int       refusals;
   int       fit_refusals;
+  int       current_refusals;
+  int       current_checks;
   int       fits_by_freed;
   int       poorer_counted;
   int       best_class_hits [3];
@@ -549,6 +560,8 @@ class climb_model;
     crossings_down = 0;
     refusals      = 0;
     fit_refusals  = 0;
+    current_refusals = 0;
+    current_checks   = 0;
     fits_by_freed = 0;
     poorer_counted = 0;
     for (int k = 0; k < 3; k++) best_class_hits[k] = 0;
@@ -918,7 +931,9 @@ class climb_model;
     job_current = in.i_med;
     job_stale   = in.stale;
     job_ilimit  = in.ilimit;
+    job_iguard  = in.iguard;
     job_gain    = in.gain;
+    job_vmap_slope = in.vmap_slope;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
@@ -1298,6 +1313,26 @@ class climb_model;
     return record.fits;
   endfunction
 
+  // Room under the current limit less its guard at the voltage of the entry
+  // the crossing needs: the present current room plus the power that the
+  // limit allows over the code rise, on a 16-bit mantissa of L_n
+  function longint target_room(int rise);
+    int     exponent;
+    longint mantissa;
+    longint first;
+    longint second;
+    longint extra;
+    if (job_stale || room_unresolved) return 65535;
+    exponent = msb(limit_current) - 15;
+    mantissa = (exponent >= 0) ? (limit_current >> exponent) : (limit_current << -exponent);
+    first    = (mantissa * job_vmap_slope) >> 16;
+    second   = (first * job_gain) >> 16;
+    extra    = second * rise;
+    if (exponent - job_cfg.p_shift >= 0) extra = extra << (exponent - job_cfg.p_shift);
+    else extra = extra >> (job_cfg.p_shift - exponent);
+    return min_long(65535, current_term + extra);
+  endfunction
+
   // Headroom from the window limits, the present power and the present
   // current, the last left out while compute telemetry is stale
   function void form_headroom(int n);
@@ -1314,12 +1349,14 @@ class climb_model;
     c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
     headroom = a_term - ((b_term > c_term) ? b_term : c_term);
 
-    limit_n   = longint'(job_ilimit) * n;
+    limit_n   = longint'(max_int(0, job_ilimit - job_iguard)) * n;
+    limit_current = limit_n;
     latest_n  = longint'(job_current) * n;
     pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
     if (pair_n > latest_n) latest_n = pair_n;
     room_n    = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
     volt_room = min_long(65535, (room_n * job_voltage) >> 8);
+    room_unresolved = (volt_room == 65535);
     current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
     if (!job_stale && current_term < headroom) begin
       headroom = current_term;
@@ -1380,6 +1417,15 @@ class climb_model;
       if (passed && job_cfg.mode == 1 && !crossing_fits(members, gain, cost, rail_change)) begin
         passed = 1'b0;
         fit_refusals++;
+      end
+      if (passed && job_cfg.mode == 1) begin
+        current_checks++;
+        record.target_room = target_room(job_cfg.entry_vcode(full_entry) -
+                                         job_cfg.entry_vcode(e));
+        if (rail_change > record.target_room) begin
+          passed = 1'b0;
+          current_refusals++;
+        end
       end
       if (passed) begin
         crossed_up = 1'b1;

@@ -212,6 +212,8 @@ function automatic void clb_sample_inputs();
   clb_in.i_med         = int'(u_dut.telem_bus.i_med[RAIL_COMPUTE]);
   clb_in.stale         = (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1);
   clb_in.ilimit        = int'(u_dut.cfg_bus.limit_cfg.ilimit);
+  clb_in.iguard        = int'(u_dut.cfg_bus.limit_cfg.iguard);
+  clb_in.vmap_slope    = int'(u_dut.cfg_bus.proxy_cfg.vmap_slope);
   clb_in.gain          = int'(u_dut.cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
 endfunction
 

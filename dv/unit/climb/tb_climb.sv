@@ -474,6 +474,8 @@ module tb_climb;
     inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
     inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
     inputs.ilimit        = int'(cfg_bus.limit_cfg.ilimit);
+    inputs.iguard        = int'(cfg_bus.limit_cfg.iguard);
+    inputs.vmap_slope    = int'(cfg_bus.proxy_cfg.vmap_slope);
     inputs.gain          = int'(cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
   endfunction
 
@@ -1447,6 +1449,45 @@ module tb_climb;
     expect_count("best members with a priced gain", model.best_class_hits[1], 1);
   endtask
 
+  // Crossings up under the current limit. The current sits near ILIMIT less
+  // a random IGUARD, so the room at the target voltage passes some crossings
+  // and refuses others, with the voltage map's slope and the telemetry's
+  // staleness changed between pairs.
+  task automatic test_cross_current();
+    cfg_limit_t limit;
+    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 12;
+    wait_pairs(2);
+    ceiling_value = 255;
+    stale_value   = 1'b0;
+    for (int n = 0; n < 30; n++) begin
+      case ($urandom_range(4))
+        0: begin
+          limit        = cfg_bus.limit_cfg;
+          limit.ilimit = sample_t'(2000 + $urandom_range(1500));
+          limit.iguard = sample_t'(($urandom_range(3) == 0) ? 0 : $urandom_range(600));
+          staged_limit = limit;
+          commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
+        end
+        1: cfg_bus.proxy_cfg.vmap_slope = 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
+        2: stale_value = ($urandom_range(4) == 0);
+        3: voltage_value = 1500 + $urandom_range(1500);
+        default: ceiling_value = ($urandom_range(2) == 0) ? 64 + $urandom_range(60) : 255;
+      endcase
+      current_value = int'(cfg_bus.limit_cfg.ilimit) - int'(cfg_bus.limit_cfg.iguard) -
+                      $urandom_range(40) + 10;
+      if (current_value < 0) current_value = 0;
+      wait_pairs(2 + $urandom_range(1));
+    end
+    stale_value = 1'b1;
+    note($sformatf("current check: %0d crossings checked, %0d refused", model.current_checks,
+                   model.current_refusals));
+    expect_count("crossings checked against the current limit", model.current_checks, 2);
+    expect_count("crossings refused by the current limit", model.current_refusals, 1);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1471,6 +1512,7 @@ module tb_climb;
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
       "climb_unit_current_term":   test_current_term();
       "climb_unit_cross_fit":      test_cross_fit();
+      "climb_unit_cross_current":  test_cross_current();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1560,6 +1602,8 @@ module tb_climb;
     cfg_bus.limit_cfg   = default_limit();
     cfg_bus.telem_cfg   = '0;
     cfg_bus.telem_cfg.gain = {NUM_RAILS{16'h4000}};
+    cfg_bus.proxy_cfg   = '0;
+    cfg_bus.proxy_cfg.vmap_slope = 16'h0100;
     staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
