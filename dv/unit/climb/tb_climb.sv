@@ -1450,12 +1450,15 @@ module tb_climb;
   endtask
 
   // Crossings up under the current limit. The current sits near ILIMIT less
-  // a random IGUARD, so the room at the target voltage passes some crossings
-  // and refuses others, with the voltage map's slope and the telemetry's
-  // staleness changed between pairs.
+  // a random IGUARD, and poorer clusters let the crossings fit, so the room
+  // at the target voltage passes some crossings and refuses others. The
+  // voltage map's slope and the telemetry's staleness change between pairs.
   task automatic test_cross_current();
     cfg_limit_t limit;
-    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
     ceiling_value = 90;
     start(MODE_CLIMB);
     lambda_value = 12;
