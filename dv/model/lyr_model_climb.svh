@@ -1314,15 +1314,20 @@ class climb_model;
   endfunction
 
   // Room under the current limit less its guard at the voltage of the entry
-  // the crossing needs: the present current room plus the power that the
-  // limit allows over the code rise, on a 16-bit mantissa of L_n
+  // the crossing needs: the present current room, the power that the limit
+  // allows over the code rise on a 16-bit mantissa of L_n, and the clusters'
+  // own power over the pair, which steps down could free
   function longint target_room(int rise);
     int     exponent;
     longint mantissa;
     longint first;
     longint second;
     longint extra;
+    longint own;
     if (job_stale || room_unresolved) return 65535;
+    own = 0;
+    for (int c = 0; c < 8; c++) own += job_power[0][c] + job_power[1][c];
+    own = own >> (1 + job_cfg.p_shift);
     exponent = msb(limit_current) - 15;
     mantissa = (exponent >= 0) ? (limit_current >> exponent) : (limit_current << -exponent);
     first    = (mantissa * job_vmap_slope) >> 16;
@@ -1330,7 +1335,7 @@ class climb_model;
     extra    = second * rise;
     if (exponent - job_cfg.p_shift >= 0) extra = extra << (exponent - job_cfg.p_shift);
     else extra = extra >> (job_cfg.p_shift - exponent);
-    return min_long(65535, current_term + extra);
+    return min_long(65535, current_term + extra + own);
   endfunction
 
   // Headroom from the window limits, the present power and the present
