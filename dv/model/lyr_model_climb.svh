@@ -46,7 +46,7 @@ class climb_config;
     t_shift      = 5;
     p_shift      = 0;
     phase_thr    = 'h10;
-    dead_band    = 64;
+    dead_band    = 'hA0;
     lambda_shift = 4;
     for (int c = 0; c < 8; c++) begin
       fmax[c] = 255;
