@@ -2548,12 +2548,20 @@ Every kept cluster also updates two per-code terms, kept from pair to pair
 for the budget and the crossings:
 
 - the cost per code ``q = (max(g_P, 0) · RECIP(g)) >> 15``,
-- the gain per code ``y = ±((|G_T| · RECIP(g)) >> 15)``, with the sign of
-  ``G_T``,
+- the gain per code ``y = ±((|g_T| · RECIP(g)) >> 15)``, with the sign of
+  ``g_T``,
 
 where ``RECIP(g) = ⌈32768 / g⌉`` for the gap *g* of 1 to 30, a constant
-table. *q* is in the units of ``g_P`` (budget units) and *y* in those of
-``G_T``, both per frequency code.
+table, and ``g_T`` and ``g_P`` are the pair's own gradients (section 14.5.2).
+``|g_T|`` is at most 32768 and is taken as a 16-bit unsigned operand. *q* is
+in the units of ``g_P`` (budget units) and *y* in those of ``G_T``, both per
+frequency code.
+
+Both terms use the raw gradient of the pair whose gap they divide by. The gap
+alternates with HALF_DELTA from pair to pair, while ``G_T`` spans several
+pairs, so a gain formed from ``G_T`` swung with the gap, and the crossing's
+gain per budget unit, and with it the set of poorer clusters, changed at
+every pair.
 
 14.6 Targets and crossings
 --------------------------
@@ -2599,13 +2607,20 @@ are 0 when the estimates are absent.
 
 No crossing is tested at a computation that ends no pair (the first after
 a start). When ``e* > e``, the crossing set *X* holds the clusters with
-``t_c(0) > F(e)``. A crossing opens every code of entry *e** to its members,
-so each member is credited with ``u_c = max(t_c(0), min(hi_c, F(e*)))``. The
-gain and the predicted cost of the crossing, both summed over *X* and exact,
-are
+``t_c(0) > F(e)``. A crossing opens every code of entry *e** to the clusters
+that climb, so each is credited with ``w_c = max(0, u_c − F(e))`` codes, with
+``u_c = max(t_c(0), min(hi_c, F(e*)))``. Every member of *X* and every other
+cluster with a step up (``m_c`` > 0) is credited. The gain and the predicted
+cost of the crossing, summed over the eight clusters and exact, are
 
-``G_X = Σ y_c · (u_c − F(e))`` (28-bit signed) and
-``C_X = D_R + Σ q_c · (u_c − F(e))`` (27 bits).
+``G_X = Σ y_c · w_c`` (28-bit signed) and
+``C_X = D_R + Σ q_c · w_c`` (27 bits),
+
+where ``w_c`` is 0 for a cluster outside *X* with ``m_c ≤ 0``. For a cluster
+outside *X* ``t_c(0) ≤ F(e)``, so its credit is ``max(0, min(hi_c, F(e*)) −
+F(e))``. The credit of these clusters enters ``G_X`` and ``C_X`` only. The
+crossing set, the best member, the clamps and the parked members are those of
+*X*.
 
 The crossing passes its λ test when the estimates are present and
 
@@ -2625,7 +2640,11 @@ Credited with only this pair's step, a crossing of δ codes into an entry of
 1.5δ codes was priced below the poorer cluster's own ratio, and each waited
 for the other: λ settled at the crossing's price, the poorer cluster sat in
 its dead band, and the exchange scenario stayed below 97 % at two of three
-LFSR seeds.
+LFSR seeds. The clusters outside *X* that step up are credited because they
+gain the same entry. Without them a crossing with few members is priced
+mostly by ``D_R``, its ``G_X / C_X`` lies below every cluster's own ratio, no
+cluster counts as poorer and the crossing never fits, as after a change from
+thermal-only mode with every cluster below the entry edge.
 
 Fit of a crossing up. The test is made in cap-and-climb mode for a crossing
 that passed its λ test, before the levels of section 14.7.2, and uses the
@@ -2670,10 +2689,17 @@ On the unsigned multiplier ``G_T,p · C'`` is formed as ``|G_T,p| · C'`` and
 takes the sign of ``G_T,p``, while ``D · C'`` and ``G' · G_P,p`` have
 unsigned operands.
 
-The crossing could fit when ``H + F ≥ C_min``, exact and signed, with *H* the
-headroom of section 14.7.1 including the current term. It is then taken and
-goes on to the levels as before, where the budget can still cut it. Otherwise
-it is refused.
+The crossing could fit when both of the following hold, exact and signed:
+
+- ``H + F ≥ C_min``, with *H* the headroom of section 14.7.1 including the
+  current term,
+- ``H_X + F ≥ C_min``, with ``H_X`` the room under the current limit at the
+  target voltage (section 14.7.1). This side is met when ``H_X`` is 65535,
+  which includes every computation with ``telem.stale[0]`` high in cycle
+  *E* + 1.
+
+It is then taken and goes on to the levels as before, where the budget can
+still cut it. Otherwise it is refused.
 
 A poorer cluster is counted whatever its own verdict, because at a λ below
 its ratio it asks up or sits parked beside the members, and only a rising λ
@@ -2748,8 +2774,8 @@ The guard band keeps the climber's last step below the level at which the
 ceiling falls, which is the limit itself.
 
 A crossing up raises the rail, and at a higher voltage the same current
-limit allows more power. In cap-and-climb mode a crossing that section
-14.6.2 would take is therefore also checked against the current limit at the
+limit allows more power. In cap-and-climb mode the fit of a crossing up
+(section 14.6.2) is therefore also judged against the current limit at the
 voltage of its entry *e**. The rail's sample voltage after the crossing is
 taken as ``V_c`` raised by the proxy's voltage map over the code rise ``Δ_V =
 V(e*) − V(e)``, that is by ``Δ_V · VMAP_SLOPE / 256``, so that the load
@@ -2765,36 +2791,28 @@ Quantity              Definition
 ``U_1``               ``(L_m · VMAP_SLOPE) >> 16``
 ``U_2``               ``(U_1 · GAIN_C) >> 16``
 ``U``                 ``(U_2 · Δ_V) · 2^(x_L − P_SHIFT)``, rounded down
-``F_P``               ``(Σ (P+_c + P−_c)) >> (1 + P_SHIFT)`` over the eight clusters,
-                      36 bits before the shift
-``H_X``               ``min(65535, H_I + U + F_P)``, or 65535 when ``W_I`` = 65535 or
+``H_X``               ``min(65535, H_I + U)``, or 65535 when ``W_I`` = 65535 or
                       ``telem.stale[0]`` was high in cycle *E* + 1
 ====================  ==============================================================
 
 ``U_2 · 2^x_L`` is ``I_L · n · VMAP_SLOPE · GAIN_C / 2^32``, the power per
-voltage code at the current limit over *n* samples, so ``H_I + U`` is the
-room under ``I_L`` times the target voltage. ``F_P`` is the clusters' own
-power over the pair (section 14.4.1), the most that steps down could free.
-The crossing passes the check when ``D_R ≤ H_X`` (section 14.6.1). While the
-present current is within ``I_L``, this requires that the compute power that
-no cluster's step removes, plus the crossing's rail change, stay within
-``I_L`` times the target voltage. A crossing that fails is refused as in
-section 14.6.2, so its members are parked at ``F(e)`` and ask nothing
-(section 14.7.5).
+voltage code at the current limit over *n* samples, so ``H_X`` is the room
+under ``I_L`` times the target voltage. While the present current is within
+``I_L``, a crossing fits on this side when the compute power that stays after
+the poorer clusters have freed theirs, plus the crossing's smallest cost,
+stays within ``I_L`` times the target voltage. Every shift truncates, so
+``U`` never exceeds the exact value.
 
-``F_P`` is counted because a refused crossing no longer asks, and λ then
-never rises far enough to move a poorer cluster down and make room under the
-current limit. Without it a crossing at the current limit was refused in
-every pair, and the climber stayed at entry 12 of the current-limit scenario
-with λ falling to its floor. The check also leaves out the members' steps,
-because it is decided before the level costs are formed, and the levels can
-halve every step but not the rail change. The steps and the rail change are
-still charged against H by the level fit. Every shift truncates, so ``U``
-never exceeds the exact value.
+The current side is part of the fit and not a check of its own, because a
+refused crossing asks nothing. Checked alone, a crossing at the current limit
+was refused in every pair, λ fell to its floor, no poorer cluster stepped
+down to make room, and the climber stayed at entry 12 of the current-limit
+scenario. Within the fit the crossing keeps asking while the poorer clusters
+could still free enough power under the limit.
 
 A ``W_I`` of 65535 means that the present room is beyond what the check
-resolves, and a crossing then passes it. In energy-efficiency mode no
-crossing is checked against the current limit.
+resolves, and the current side is then met. In energy-efficiency mode no
+crossing is judged against the current limit.
 
 14.7.2 Levels
 ~~~~~~~~~~~~~
@@ -2927,8 +2945,6 @@ Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 16
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
 Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
-Power of cluster *c* added to ``F_P``                at *E* + 133 + 32c and
-                                                     *E* + 134 + 32c
 Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
 Room at the target voltage ``H_X``                   at *W* + 2
