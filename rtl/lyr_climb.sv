@@ -397,7 +397,6 @@ module lyr_climb
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
-      .cluster_sum     (pwr_sum),
       .current_sum     (current_sum),
       .voltage_now     (telem.v_med[RAIL_COMPUTE]),
       .current_now     (telem.i_med[RAIL_COMPUTE]),

@@ -56,7 +56,6 @@ module lyr_climb_budget
     // Pair sums
     input count_t                                samples,
     input logic   [             1:0][PSUM_W-1:0] total_sum,
-    input logic   [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] cluster_sum,
     input logic   [1:0][CLIMB_ISUM_W-1:0]        current_sum,
     input sample_t                               voltage_now,
     input sample_t                               current_now,
@@ -272,7 +271,6 @@ module lyr_climb_budget
       .est_valid       (est_valid),
       .est_rail        (est_rail),
       .total_sum       (total_sum),
-      .cluster_sum     (cluster_sum),
       .samples         (samples),
       .current_sum     (current_sum),
       .voltage_now     (voltage_now),

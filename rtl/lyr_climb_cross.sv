@@ -489,8 +489,7 @@ module lyr_climb_cross
       pass_up_q   <= 1'b0;
       take_down_q <= 1'b0;
     end else if (en_decide) begin
-      pass_up_q <= cand_up_q && present &&
-                   (effic ? all_elastic : (gain_wins_q && (rail_cost <= cross_room)));
+      pass_up_q <= cand_up_q && present && (effic ? all_elastic : gain_wins_q);
       take_down_q <= cand_down_q && present && ((member_q & ~going_down) == '0) && ($signed(
           {1'b0, rail_weight}
       ) > $signed(
@@ -593,6 +592,7 @@ module lyr_climb_cross
       .kept            (kept),
       .rail_cost       (rail_cost),
       .headroom        (headroom),
+      .cross_room      (cross_room),
       .winner          (winner_q),
       .fits            (fits)
   );

@@ -40,6 +40,7 @@ module lyr_climb_fit
     input logic        [NUM_CLUSTERS-1:0] kept,
     input logic        [          15:0]   rail_cost,
     input logic signed [    HEAD_W-1:0]   headroom,
+    input logic        [          15:0]   cross_room,
 
     // Match winners, the last the best member, and the fit
     output logic [MATCHES-1:0][CLUSTER_IDX_W-1:0] winner,
@@ -54,6 +55,7 @@ module lyr_climb_fit
   localparam int unsigned HIGH_W    = WIDE_W - LOW_W;
   localparam int unsigned ROOM_HIGH = 1 << PART_W;
   localparam int unsigned ROOM_LOW  = 1 << (PART_W + 3);
+  localparam logic [SLOT_W-1:0] SLOT_LIMIT = SLOT_W'(58);
   localparam logic [SLOT_W-1:0] SLOT_SPARE = SLOT_W'(59);
   localparam logic [SLOT_W-1:0] SLOT_ROOM  = SLOT_W'(60);
   // verilog_format: on
@@ -70,6 +72,7 @@ module lyr_climb_fit
   logic en_left;
   logic en_low;
   logic en_high;
+  logic en_limit;
   logic en_spare;
   logic en_room;
   logic en_room_sum;
@@ -206,24 +209,40 @@ module lyr_climb_fit
   // Fit: H − D_R, plus what the poorer clusters free, against the best
   // member's step
   // ==========================================================================
+  // Both sides add the same F and meet the same C_min, so the lower of H and
+  // H_X goes through one sum. H_X of 65535 leaves the current side out.
   // H − D_R is held to [−2^26, 2^23] before the sums: F is below 2^26 and
   // the best member's step below 2^23, so the verdict is the same and the
   // sums stay 28 bits wide.
+  typedef logic signed [HEAD_W-1:0] head_t;
+
+  head_t limit_room_q;
+  logic  current_side;
   acc_t  spare_q;
   room_t room_q;
   room_t spare_held;
   logic  counted;
 
-  assign en_spare    = post_on && (slot == SLOT_SPARE);
+  assign current_side = (cross_room != 16'hFFFF) && (head_t'({1'b0, cross_room}) < headroom);
+  assign en_limit     = post_on && (slot == SLOT_LIMIT);
+  assign en_spare     = post_on && (slot == SLOT_SPARE);
   assign en_room     = post_on && (slot == SLOT_ROOM);
   assign counted     = seen_free && poorer_q[seen_index] && (seen_index != best);
   assign en_room_sum = en_room || counted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      limit_room_q <= '0;
+    end else if (en_limit) begin
+      limit_room_q <= current_side ? head_t'({1'b0, cross_room}) : headroom;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       spare_q <= '0;
     end else if (en_spare) begin
-      spare_q <= acc_t'(headroom) - acc_t'({1'b0, rail_cost});
+      spare_q <= acc_t'(limit_room_q) - acc_t'({1'b0, rail_cost});
     end
   end
 

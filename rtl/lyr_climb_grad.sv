@@ -486,7 +486,7 @@ module lyr_climb_grad
     if (!rst_n) begin
       gain_new_q <= '0;
     end else if (at(grad_state, 23)) begin
-      gain_new_q <= gt_new_q[GRAD_W-1] ? -grad_t'(product >> 15) : grad_t'(product >> 15);
+      gain_new_q <= gt_raw_q[GRAD_W-1] ? -grad_t'(product >> 15) : grad_t'(product >> 15);
     end
   end
 
@@ -653,7 +653,7 @@ module lyr_climb_grad
         mul_y = recip(gap);
       end
       5'd21: begin
-        mul_x = magnitude(gt_new_q);
+        mul_x = magnitude(gt_raw_q);
         mul_y = recip(gap);
       end
       5'd24: begin

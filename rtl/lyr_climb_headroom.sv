@@ -34,7 +34,6 @@ module lyr_climb_headroom
     input logic                           est_valid,
     input pwr_t    [                 1:0] est_rail,
     input logic    [1:0][     PSUM_W-1:0] total_sum,
-    input logic    [1:0][NUM_CLUSTERS-1:0][PSUM_W-1:0] cluster_sum,
     input count_t                         samples,
     input logic    [1:0][CLIMB_ISUM_W-1:0] current_sum,
     input sample_t                        voltage_now,
@@ -205,7 +204,6 @@ module lyr_climb_headroom
   localparam int unsigned IN_W      = SAMPLE_W + COUNT_W;
   localparam int unsigned EXP_W     = $clog2(IN_W);
   localparam int unsigned MANT_W    = 16;
-  localparam int unsigned CLUSTER_W = PSUM_W + 4;
   localparam int unsigned RISE_W    = MANT_W + 8;
   localparam int unsigned WIDE_W    = RISE_W + 12;
 
@@ -233,13 +231,9 @@ module lyr_climb_headroom
   logic   [   MANT_W-1:0] mantissa;
   logic   [    EXP_W-1:0] exponent;
   logic   [         15:0] cross_room_q;
-  logic   [CLUSTER_W-1:0] cluster_total_q;
-  logic   [   PSUM_W-1:0] cluster_word_q;
-  logic   [CLUSTER_W-1:0] freed;
-  logic   [         15:0] freed_q;
   logic   [   WIDE_W-1:0] allowance;
   logic   [         15:0] allowance_q;
-  logic   [         17:0] room_sum;
+  logic   [         16:0] room_sum;
   logic   [          7:0] code_rise;
   logic                 en_current_in;
   logic                 en_limit_n;
@@ -251,11 +245,8 @@ module lyr_climb_headroom
   logic                 en_current_term;
   logic                 en_exponent;
   logic                 en_scale;
-  logic                 en_freed;
   logic                 en_allowance;
   logic                 en_cross_room;
-  logic                 en_cluster_word;
-  logic                 en_cluster_total;
 
   // Slots of the gradient pass: selects 0, 1, 4, 6, 17 and 18
   assign en_current_in      = first;
@@ -270,10 +261,6 @@ module lyr_climb_headroom
   assign en_scale           = at_head(grad_on, grad_cluster, grad_slot, 5'd3) ||
                               at_head(grad_on, grad_cluster, grad_slot, 5'd6) ||
                               at_head(grad_on, grad_cluster, grad_slot, 5'd19);
-  assign en_cluster_word    = grad_on && (grad_slot <= 5'd1);
-  assign en_cluster_total   = grad_on && ((grad_slot == 5'd1) || (grad_slot == 5'd2));
-  assign en_freed           = grad_on && (grad_cluster == CLUSTER_IDX_W'(NUM_CLUSTERS - 1)) &&
-                              (grad_slot == 5'd3);
   assign en_allowance       = at_post(post_on, slot, 1);
   assign en_cross_room      = at_post(post_on, slot, 2);
   assign en_current_min     = at_post(post_on, slot, 22);
@@ -398,43 +385,11 @@ module lyr_climb_headroom
     end
   end
 
-  // Each cluster's power of the two halves, selected in slots 0 and 1 of its
-  // gradient pass and added one slot later
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cluster_word_q <= '0;
-    end else if (en_cluster_word) begin
-      cluster_word_q <= cluster_sum[grad_slot[0]][grad_cluster];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cluster_total_q <= '0;
-    end else if (en_cluster_total) begin
-      if ((grad_cluster == '0) && (grad_slot == 5'd1)) begin
-        cluster_total_q <= CLUSTER_W'(cluster_word_q);
-      end else begin
-        cluster_total_q <= cluster_total_q + CLUSTER_W'(cluster_word_q);
-      end
-    end
-  end
-
-  assign freed = cluster_total_q >> (7'd1 + 7'(cfg_p_shift));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      freed_q <= '0;
-    end else if (en_freed) begin
-      freed_q <= (freed > CLUSTER_W'(SAT16)) ? SAT16 : freed[15:0];
-    end
-  end
-
-  // Room under the limit at the target voltage, with the clusters' own power
-  // counted as freed. The shift and the sum take a slot each, and every term
-  // saturates at 16 bits, which leaves the room's clamp unchanged.
+  // Room under the limit at the target voltage. The shift and the sum take a
+  // slot each, and both terms saturate at 16 bits, which leaves the room's
+  // clamp unchanged.
   assign allowance = {product[RISE_W-1:0], 12'd0} >> shift_q;
-  assign room_sum  = 18'(current_term_q) + 18'(freed_q) + 18'(allowance_q);
+  assign room_sum  = 17'(current_term_q) + 17'(allowance_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -448,7 +403,7 @@ module lyr_climb_headroom
     if (!rst_n) begin
       cross_room_q <= '0;
     end else if (en_cross_room) begin
-      if (stale_q || (volt_room_q == SAT16) || (room_sum > 18'(SAT16))) begin
+      if (stale_q || (volt_room_q == SAT16) || (room_sum > 17'(SAT16))) begin
         cross_room_q <= SAT16;
       end else begin
         cross_room_q <= room_sum[15:0];

@@ -182,6 +182,19 @@ module lyr_climb_target
     end
   end
 
+  // A cluster below the edge that steps up gains the same entry, so its
+  // codes past the edge count in the crossing's gain and cost, though it is
+  // no member
+  logic [NUM_CLUSTERS-1:0] climbs;
+  logic [NUM_CLUSTERS-1:0] credited;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      climbs[c]   = up_q && !move[c][CLIMB_MOVE_W-1] && (move[c] != '0);
+      credited[c] = (target0_q[c] > edge_q) || (climbs[c] && (gained[c] > edge_q));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       member_q <= '0;
@@ -189,7 +202,7 @@ module lyr_climb_target
     end else if (en_over) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         member_q[c] <= target0_q[c] > edge_q;
-        over_q[c]   <= (target0_q[c] > edge_q) ? gained[c] - edge_q : '0;
+        over_q[c]   <= credited[c] ? gained[c] - edge_q : '0;
       end
     end
   end

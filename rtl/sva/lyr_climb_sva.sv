@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
-    parameter int unsigned BUDGET_GROUPS = 64,
+    parameter int unsigned BUDGET_GROUPS = 69,
     parameter int unsigned PAIR_GROUPS   = 7,
     parameter int unsigned MUL_W         = 16
 ) (
@@ -130,7 +130,7 @@ module lyr_climb_sva
       8, 7, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
       2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 33, 39, 35,
-      28, 24, 1 + NUM_CLUSTERS, NUM_CLUSTERS * (1 + FCODE_W)
+      28, 24, 1 + NUM_CLUSTERS, NUM_CLUSTERS * (1 + FCODE_W), 16, 16, 16, 7, 34
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -539,6 +539,11 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
     }),
     .budget_en({
+      u_budget.u_cross.u_fit.en_limit,
+      u_budget.u_headroom.en_exponent,
+      u_budget.u_headroom.en_scale,
+      u_budget.u_headroom.en_cross_room,
+      u_budget.u_headroom.en_allowance,
       u_budget.u_cross.u_target.en_over,
       u_budget.u_cross.u_fit.en_high,
       u_budget.en_ask_top,
