@@ -431,7 +431,7 @@ module lyr_climb_budget
   logic        [  ASK_W-1:0] price_ask_max_q;
   logic signed [ ROOM_W-1:0] price_room_q;
   logic        [  MAX_W-1:0] ask_top_q;
-  logic        [  MAX_W-1:0] ask_start;
+  logic                      ask_load;
   logic        [       15:0] rail_ask;
   logic                      en_price;
   logic                      en_ask_top;
@@ -440,16 +440,22 @@ module lyr_climb_budget
   assign en_price   = at_post(post_q, post_count_q, SLOT_PRICE);
   assign asks_sum   = {1'b0, full_sum_q} + (SUM_W + 1)'(rail_ask);
 
-  // Largest single ask: the level-0 cost of each cluster as the level unit's
-  // products pass, against the crossing's rail change
-  assign en_ask_top = post_q && (post_count_q >= SLOT_TERM_LOW) && (post_count_q <= SLOT_TERM_HIGH);
-  assign ask_start  = (post_count_q == SLOT_TERM_LOW) ? MAX_W'(rail_ask) : ask_top_q;
+  // Largest single ask: the crossing's rail change, loaded a slot ahead so
+  // that the slot decode stays off the compare, then the level-0 cost of
+  // each cluster as the level unit's products pass
+  assign en_ask_top = post_q && (post_count_q >= SLOT_TERM_LOW - SLOT_W'(1)) &&
+                      (post_count_q <= SLOT_TERM_HIGH);
+  assign ask_load   = (post_count_q == SLOT_TERM_LOW - SLOT_W'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ask_top_q <= '0;
     end else if (en_ask_top) begin
-      ask_top_q <= (MAX_W'(product) > ask_start) ? MAX_W'(product) : ask_start;
+      if (ask_load) begin
+        ask_top_q <= MAX_W'(rail_ask);
+      end else if (MAX_W'(product) > ask_top_q) begin
+        ask_top_q <= MAX_W'(product);
+      end
     end
   end
 
@@ -517,15 +523,14 @@ module lyr_climb_budget
   // Multiplier operands
   // ==========================================================================
 
+  // The current term's operands are zero outside its own slots, which meet
+  // no other product, so they are ORed in to keep the gradient pass decode
+  // off the select of every other operand
   always_comb begin
     mul_en = 1'b0;
     mul_x  = '0;
     mul_y  = '0;
-    if (head_mul_en) begin
-      mul_en = 1'b1;
-      mul_x  = head_mul_x;
-      mul_y  = head_mul_y;
-    end else if (at_post(post_q, post_count_q, 2)) begin
+    if (at_post(post_q, post_count_q, 2)) begin
       mul_en = 1'b1;
       mul_x  = rail_diff_q;
       mul_y  = samples;
@@ -554,6 +559,9 @@ module lyr_climb_budget
       mul_x  = level_mul_x;
       mul_y  = level_mul_y;
     end
+    mul_en = mul_en || head_mul_en;
+    mul_x  = mul_x | head_mul_x;
+    mul_y  = mul_y | head_mul_y;
   end
 
 endmodule
