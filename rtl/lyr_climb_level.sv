@@ -205,22 +205,29 @@ module lyr_climb_level
     end
   end
 
-  // Slot 10: the level's entry, as its rise in voltage code over the pair's
+  // Slots 10 and 11: the level's entry, as its rise in voltage code over the
+  // pair's. The table search and the subtraction take a slot each.
   logic   [7:0] level_rise_v_q;
   logic         level_cross_q;
   logic         en_level_entry;
   vcode_t       level_vcode;
+  vcode_t       level_vcode_q;
 
   assign level_vcode    = vf[entry_of(level_top_q, usable, top_entry, vf)].vcode;
-  assign en_level_entry = at_level(level_on, level_slot, 10);
+  assign en_level_entry = at_level(level_on, level_slot, 10) || at_level(level_on, level_slot, 11);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      level_vcode_q  <= '0;
       level_rise_v_q <= '0;
       level_cross_q  <= 1'b0;
     end else if (en_level_entry) begin
-      level_cross_q  <= level_top_q > entry_top;
-      level_rise_v_q <= (level_vcode > entry_vcode) ? level_vcode - entry_vcode : '0;
+      if (level_slot == 4'd10) begin
+        level_vcode_q <= level_vcode;
+        level_cross_q <= level_top_q > entry_top;
+      end else begin
+        level_rise_v_q <= (level_vcode_q > entry_vcode) ? level_vcode_q - entry_vcode : '0;
+      end
     end
   end
 

@@ -5,7 +5,8 @@
 module lyr_climb_cross_sva
   import lyr_pkg::*;
 #(
-    parameter int unsigned MUL_W = 16
+    parameter int unsigned MUL_W  = 16,
+    parameter int unsigned HEAD_W = 34
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -23,7 +24,12 @@ module lyr_climb_cross_sva
     input logic   [CLUSTER_IDX_W-1:0]                   best,
     input logic                                         mul_en,
     input logic   [       MUL_W-1:0]                    mul_x,
-    input logic   [       MUL_W-1:0]                    mul_y
+    input logic   [       MUL_W-1:0]                    mul_y,
+    input logic                                         en_limit,
+    input logic                                         current_side,
+    input logic signed [HEAD_W-1:0]                     headroom,
+    input logic   [              15:0]                  cross_room,
+    input logic signed [HEAD_W-1:0]                     limit_room
 );
 
   // ==========================================================================
@@ -60,6 +66,14 @@ module lyr_climb_cross_sva
     !mul_en |-> ((mul_x == '0) && (mul_y == '0)))
   else $error("crossing multiplier operands not zero outside its slots");
 
+  // The fit takes the lower of H and H_X, and H_X of 65535 leaves it H
+  a_limit_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    en_limit |=> ((limit_room <= $past(headroom)) &&
+                  (($past(cross_room) == 16'hFFFF) ? (limit_room == $past(headroom))
+                                                    : (limit_room <= HEAD_W'($signed({1'b0, $past(cross_room)}))))))
+  else $error("fit room %0d is not the lower of H and H_X", limit_room);
+
   // ==========================================================================
   // Coverage
   // ==========================================================================
@@ -69,10 +83,14 @@ module lyr_climb_cross_sva
   c_fit_taken :
   cover property (@(posedge clk) disable iff (!rst_n) en_clamp && pass_up && !effic && fits);
 
+  c_current_side :
+  cover property (@(posedge clk) disable iff (!rst_n) en_limit && current_side);
+
 endmodule
 
 bind lyr_climb_cross lyr_climb_cross_sva #(
-    .MUL_W(MUL_W)
+    .MUL_W (MUL_W),
+    .HEAD_W(HEAD_W)
 ) u_cross_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -90,5 +108,10 @@ bind lyr_climb_cross lyr_climb_cross_sva #(
     .best      (best),
     .mul_en    (mul_en),
     .mul_x     (mul_x),
-    .mul_y     (mul_y)
+    .mul_y       (mul_y),
+    .en_limit    (u_fit.en_limit),
+    .current_side(u_fit.current_side),
+    .headroom    (headroom),
+    .cross_room  (cross_room),
+    .limit_room  (u_fit.limit_room_q)
 );
