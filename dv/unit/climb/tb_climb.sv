@@ -564,9 +564,9 @@ module tb_climb;
                    record.parked, record.level, record.headroom, record.cost, record.half_delta,
                    record.rail_out);
           if (record.fit_tested) begin
-            $display("  fit best %0d poorer %02h smallest %0d freed %0d fits %0b",
+            $display("  fit best %0d poorer %02h smallest %0d freed %0d fits %0b room at the target %0d",
                      record.best_member, record.poorer, record.smallest_cost, record.freed,
-                     record.fits);
+                     record.fits, record.target_room);
           end
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
@@ -1452,7 +1452,8 @@ module tb_climb;
   // Crossings up under the current limit. The current sits near ILIMIT less
   // a random IGUARD, and poorer clusters let the crossings fit, so the room
   // at the target voltage passes some crossings and refuses others. The
-  // voltage map's slope and the telemetry's staleness change between pairs.
+  // voltage map's slope, the telemetry's staleness and the size of the
+  // predicted rail change vary between pairs.
   task automatic test_cross_current();
     cfg_limit_t limit;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -1466,7 +1467,7 @@ module tb_climb;
     ceiling_value = 255;
     stale_value   = 1'b0;
     for (int n = 0; n < 30; n++) begin
-      case ($urandom_range(4))
+      case ($urandom_range(5))
         0: begin
           limit        = cfg_bus.limit_cfg;
           limit.ilimit = sample_t'(2000 + $urandom_range(1500));
@@ -1477,6 +1478,7 @@ module tb_climb;
         1: cfg_bus.proxy_cfg.vmap_slope = 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
         2: stale_value = ($urandom_range(4) == 0);
         3: voltage_value = 1500 + $urandom_range(1500);
+        4: est_stretch = ($urandom_range(3) == 0) ? 1 : $urandom_range(2, 40);
         default: ceiling_value = ($urandom_range(2) == 0) ? 64 + $urandom_range(60) : 255;
       endcase
       current_value = int'(cfg_bus.limit_cfg.ilimit) - int'(cfg_bus.limit_cfg.iguard) -
@@ -1485,6 +1487,7 @@ module tb_climb;
       wait_pairs(2 + $urandom_range(1));
     end
     stale_value = 1'b1;
+    est_stretch = 1;
     note($sformatf("current check: %0d crossings checked, %0d refused", model.current_checks,
                    model.current_refusals));
     expect_count("crossings checked against the current limit", model.current_checks, 2);
