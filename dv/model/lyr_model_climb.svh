@@ -1179,8 +1179,8 @@ class climb_model;
 
       // Per-code terms
       next_cost[c] = int'((longint'(max_int(g_p, 0)) * recip(gap)) >> 15);
-      magnitude    = (longint'((next_gt[c] < 0) ? -next_gt[c] : next_gt[c]) * recip(gap)) >> 15;
-      next_gain[c] = (next_gt[c] < 0) ? -int'(magnitude) : int'(magnitude);
+      magnitude    = (longint'((g_t < 0) ? -g_t : g_t) * recip(gap)) >> 15;
+      next_gain[c] = (g_t < 0) ? -int'(magnitude) : int'(magnitude);
 
       ref_mean[c]  = t_u[c] + t_d[c];
       ref_base[c]  = job_base[c];
@@ -1239,6 +1239,13 @@ class climb_model;
   // the full step needs, or the member's own top
   function int credited(int c);
     return max_int(target[c], min_int(top_c[c], job_cfg.entry_top(full_entry)));
+  endfunction
+
+  // Codes credited to a crossing up: every member, and every other cluster
+  // that steps up, gains the codes of entry e* above F(e)
+  function int credit_codes(int c);
+    if (target[c] <= job_cfg.entry_top(job_entry) && move[c] <= 0) return 0;
+    return max_int(0, credited(c) - job_cfg.entry_top(job_entry));
   endfunction
 
   // Kept clusters with their own down verdict in this pair
@@ -1306,28 +1313,28 @@ class climb_model;
     record.poorer        = poorer;
     record.smallest_cost = smallest;
     record.freed         = freed;
-    record.fits          = (headroom + freed >= smallest);
+    record.target_room   = target_room(job_cfg.entry_vcode(full_entry) -
+                                       job_cfg.entry_vcode(job_entry));
+    record.fits          = (headroom + freed >= smallest) &&
+                           (record.target_room + freed >= smallest);
     best_class_hits[rank_class(best)]++;
     poorer_counted += $countones(poorer);
+    current_checks++;
     if (record.fits && headroom < smallest) fits_by_freed++;
+    if (headroom + freed >= smallest && !record.fits) current_refusals++;
     return record.fits;
   endfunction
 
   // Room under the current limit less its guard at the voltage of the entry
-  // the crossing needs: the present current room, the power that the limit
-  // allows over the code rise on a 16-bit mantissa of L_n, and the clusters'
-  // own power over the pair, which steps down could free
+  // the crossing needs: the present current room plus the power that the
+  // limit allows over the code rise, on a 16-bit mantissa of L_n
   function longint target_room(int rise);
     int     exponent;
     longint mantissa;
     longint first;
     longint second;
     longint extra;
-    longint own;
     if (job_stale || room_unresolved) return 65535;
-    own = 0;
-    for (int c = 0; c < 8; c++) own += job_power[0][c] + job_power[1][c];
-    own = own >> (1 + job_cfg.p_shift);
     exponent = msb(limit_current) - 15;
     mantissa = (exponent >= 0) ? (limit_current >> exponent) : (limit_current << -exponent);
     first    = (mantissa * job_vmap_slope) >> 16;
@@ -1335,7 +1342,7 @@ class climb_model;
     extra    = second * rise;
     if (exponent - job_cfg.p_shift >= 0) extra = extra << (exponent - job_cfg.p_shift);
     else extra = extra >> (job_cfg.p_shift - exponent);
-    return min_long(65535, current_term + extra + own);
+    return min_long(65535, current_term + extra);
   endfunction
 
   // Headroom from the window limits, the present power and the present
@@ -1411,26 +1418,15 @@ class climb_model;
       gain    = 0;
       cost    = rail_change;
       for (int c = 0; c < 8; c++) begin
-        if (target[c] > job_cfg.entry_top(e)) begin
-          members[c] = 1'b1;
-          gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
-          cost += longint'(next_cost[c]) * longint'(credited(c) - job_cfg.entry_top(e));
-        end
+        if (target[c] > job_cfg.entry_top(e)) members[c] = 1'b1;
+        gain += longint'(next_gain[c]) * longint'(credit_codes(c));
+        cost += longint'(next_cost[c]) * longint'(credit_codes(c));
       end
       passed = estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
                              (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0));
       if (passed && job_cfg.mode == 1 && !crossing_fits(members, gain, cost, rail_change)) begin
         passed = 1'b0;
         fit_refusals++;
-      end
-      if (passed && job_cfg.mode == 1) begin
-        current_checks++;
-        record.target_room = target_room(job_cfg.entry_vcode(full_entry) -
-                                         job_cfg.entry_vcode(e));
-        if (rail_change > record.target_room) begin
-          passed = 1'b0;
-          current_refusals++;
-        end
       end
       if (passed) begin
         crossed_up = 1'b1;
@@ -1556,8 +1552,10 @@ class climb_model;
       return 1'b0;
     end
     for (int c = 0; c < 8; c++) begin
-      if (target[c] > edge_code) begin
-        gain += longint'(next_gain[c]) * longint'((up ? credited(c) : target[c]) - edge_code);
+      if (up) begin
+        gain += longint'(next_gain[c]) * longint'(credit_codes(c));
+      end else if (target[c] > edge_code) begin
+        gain += longint'(next_gain[c]) * longint'(target[c] - edge_code);
       end
     end
     return 1'b1;
