@@ -256,6 +256,7 @@ module lyr_climb_grad
   logic        [        WORK_W:0] st_low_q;
   logic signed [        DP_W-1:0] dp_q;
   logic        [        DP_W-1:0] sp_q;
+  logic        [              16:0] sp_low_q;
   logic        [SUM_W-WORK_W-1:0] dt_high_q;
   logic        [SUM_W-WORK_W-1:0] st_high_q;
   norm_t                          half_norm_q;
@@ -310,12 +311,22 @@ module lyr_climb_grad
       dt_low_q <= '0;
       st_low_q <= '0;
       dp_q     <= '0;
-      sp_q     <= '0;
+      sp_low_q <= '0;
     end else if (at(grad_state, 1)) begin
       dt_low_q <= {1'b0, t_up_q[WORK_W-1:0]} - {1'b0, t_down_q[WORK_W-1:0]};
       st_low_q <= {1'b0, t_up_q[WORK_W-1:0]} + {1'b0, t_down_q[WORK_W-1:0]};
       dp_q     <= $signed({1'b0, p_up_q}) - $signed({1'b0, p_down_q});
-      sp_q     <= {1'b0, p_up_q} + {1'b0, p_down_q};
+      sp_low_q <= {1'b0, p_up_q[15:0]} + {1'b0, p_down_q[15:0]};
+    end
+  end
+
+  // Slot 2: high half of the power sum
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sp_q <= '0;
+    end else if (at(grad_state, 2)) begin
+      sp_q <= {{1'b0, p_up_q[PSUM_W-1:16]} + {1'b0, p_down_q[PSUM_W-1:16]} +
+               (DP_W - 16)'(sp_low_q[16]), sp_low_q[15:0]};
     end
   end
 

@@ -159,7 +159,7 @@ module lyr_climb_sva
       -1, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
-      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
+      160, 116, 73, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
       13 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, 1, 18, 24 + 1, FCODE_W, 1,
       4 * (FCODE_W / 2 + 13) * 3 + 4 * (FCODE_W / 2 + 10), 2 * 22 + 19, 10, 1 + 2 * FCODE_W
   };
