@@ -350,6 +350,7 @@ Offset      Name                 Type  Content
 0x1C4       PROXY_LEAK           SH    Leakage table grid
 0x1C8       PROXY_DYN            SH    Activity shift, calibration dead band
 0x1CC       CLIMB_CFG3           SH    Binary point of λ in the step rule
+0x1D0       LAMBDA_ADAPT         SH    Span of λ's shift, bound of λ's move
 0x200       (active copies)      RO    Active copy of each SH register
                                        at its offset plus 0x100
 0x300       SAFE                 TBL   Safe point
@@ -365,7 +366,7 @@ Offset      Name                 Type  Content
 ==========  ===================  ====  ==========================================
 
 The active copy of an SH register is at its offset plus 0x100 for every SH
-offset from 0x100 to 0x1CC. Offsets between 0x200 and 0x2FC that have no SH
+offset from 0x100 to 0x1D0. Offsets between 0x200 and 0x2FC that have no SH
 register at minus 0x100 are unmapped, and so are 0x0F4 to 0x0FC and 0x740 to
 0x7FC.
 
@@ -647,7 +648,7 @@ WSHIFT              7:4      SHIFT1                    2         Window 1 update
 WSHIFT              11:8     SHIFT2                    8         Window 2 update exponent
 ILIMIT              11:0     ILIMIT                    FFF       Current limit
 ILIMIT              27:16    IGUARD                    0         Current guard band
-LAMBDA_CFG          3:0      LAMBDA_SHIFT              4         Shift of λ's error
+LAMBDA_CFG          3:0      LAMBDA_SHIFT              3         Shift of λ's error
 LAMBDA_RANGE        15:0     LAMBDA_MIN                0         λ lower clamp
 LAMBDA_RANGE        31:16    LAMBDA_MAX                FFFF      λ upper clamp
 CEIL_CFG            3:0      STEP_SHIFT                4         Ceiling step shift
@@ -705,6 +706,8 @@ PROXY_LEAK          31:28    LEAK_T_SHIFT              7         Log2 of the tem
 PROXY_DYN           4:0      DYN_SHIFT                 10        Right shift of the activity sum
 PROXY_DYN           31:16    CAL_DEAD                  0         Calibration dead band
 CLIMB_CFG3          3:0      LAMBDA_SHIFT              4         Binary point of λ in the step rule
+LAMBDA_ADAPT        3:0      LAMBDA_SPAN               3         Largest extra shift of λ's error
+LAMBDA_ADAPT        31:16    LAMBDA_MOVE               80        Bound of λ's move per pair, 0 none
 ==================  =======  ========================  ========  ===================================
 
 Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
@@ -924,32 +927,68 @@ current, snapshotted at the same µs tick as the power, with the same update.
 ------------------
 
 The headroom is ``h = min over i of (LIMITi − yi)``, a signed 19-bit value,
-shown in HEADROOM. The limiter also forms the current headroom ``ILIMIT −
-i_filt``, which no unit reads. Neither enters λ. The climber forms its own
-headroom from present values (section 14.7.1).
+shown in HEADROOM. It does not enter λ. The climber forms its own headroom,
+for power and for current, from present values (section 14.7.1).
 
 λ is the climber's price of a watt. It moves only at the climber's price
 strobe, which the climber raises for one cycle *S* after each pair end
-(section 14.7.4) with its asks *A* (unsigned, 20 bits) and its headroom *H*
-(signed, 21 bits), both in budget units. In the strobe cycle the limiter takes
-the error ``e = A − H`` and the settings, and in cycle *S* + 2 it updates
+(section 14.7.5) with three values in budget units: its asks *A* (unsigned,
+20 bits), its largest single ask *M* (``climb.ask_max``, unsigned, 20 bits)
+and its headroom *H* (signed, 21 bits). The error is ``e = A − H``.
 
-``λ ← min(max(λ + (e >>> LAMBDA_SHIFT), LAMBDA_MIN), LAMBDA_MAX)``
+The size of the move adapts to the error. The limiter keeps an extra shift
+*j* (0 to LAMBDA_SPAN), the sign of the last error and a flag that marks that
+sign valid. These three are the sign history. A strobe computes, in this
+order:
 
-with an arithmetic (floor) shift. λ is seen from *S* + 3. LAMBDA_MAX wins if
-the range is empty. The settings are those active in cycle *S*.
+1. The new extra shift *j'*. It is 0 when ``|e| > M``. Otherwise, when the
+   stored sign is valid, it is ``min(j + 1, LAMBDA_SPAN)`` if (e < 0) differs
+   from the stored sign and ``max(j − 1, 0)`` if it is the same. With no valid
+   sign, *j'* = *j*.
+2. The history update. The stored sign takes (e < 0), the flag is set and *j*
+   takes *j'*.
+3. The move ``u = e >>> (LAMBDA_SHIFT + j')``, an arithmetic (floor) shift,
+   limited to ``−LAMBDA_MOVE ≤ u ≤ LAMBDA_MOVE`` when LAMBDA_MOVE is not 0.
+4. ``λ ← min(max(λ + u, LAMBDA_MIN), LAMBDA_MAX)``. LAMBDA_MAX wins if the
+   range is empty.
+
+The move uses the updated shift, so a sign change halves the very move that
+shows it. The settings (LAMBDA_SHIFT, LAMBDA_SPAN, LAMBDA_MOVE, LAMBDA_MIN and
+LAMBDA_MAX) are those active in cycle *S*. The limiter takes *e*, *M* and the
+settings in cycle *S*, reads and writes the sign history in cycle *S* + 1, and
+loads λ at the end of cycle *S* + 2. λ is seen from *S* + 3.
 
 While the climber does not run (``climb.running`` low, section 14.1) or the
-controller is disabled, λ follows the present LAMBDA_MIN: in every such cycle
-λ takes LAMBDA_MIN at the end of the cycle, and a strobe still in the
-pipeline is dropped. λ therefore enters every climbing mode at its floor and
-never winds up against a plant that nothing climbs (fixed mode, thermal-only
-mode, a safe point). λ is 0 after reset.
+controller is disabled, λ is held and follows the present LAMBDA_MIN: in every
+such cycle λ takes LAMBDA_MIN at the end of the cycle. A strobe is dropped when
+λ is held in any cycle from *S* to *S* + 2. λ therefore enters every climbing
+mode at its floor and never winds up against a plant that nothing climbs
+(fixed mode, thermal-only mode, a safe point).
 
-With this rule λ rises while the climber asks for more than its headroom,
+The sign history is cleared (*j* = 0, no valid sign) at the end of every cycle
+in which λ is held, and at the end of cycle *E* + 1 for a commit at epoch
+tick *E*, which is the first cycle with the new active values. The clear
+overrides a history update of the same cycle. After reset λ is 0 and the
+history is clear. A commit never changes a move once its strobe is taken. A
+strobe in cycle *S* ≤ *E* completes with the settings of cycle *S* and the
+history it reads in *S* + 1, and the history is cleared after it. A strobe in
+cycle *S* ≥ *E* + 1 uses the new settings and finds the history clear.
+
+With these rules λ rises while the climber asks for more than its headroom,
 falls by the unused headroom when nothing is asked, and rises when the present
 power is over the budget level with nothing asked. At a binding cap it
 settles at the marginal throughput per watt of the best use still waiting.
+Near that point the asks come in whole steps, one step's cost in one pair and
+the unused headroom in the next. Each sign change of the error halves the
+move, down to 2\ :sup:`−(LAMBDA_SHIFT + LAMBDA_SPAN)` of the error, and each
+repeated sign doubles it again. An error larger than any single ask marks a
+change of cap or workload and is met at the full rate of
+2\ :sup:`−LAMBDA_SHIFT`, as is the first strobe after a commit or after λ was
+held. The bound keeps one pair from carrying λ past every cluster's ratio when
+the unhalved asks of grown steps meet the cap, or when a cap raise leaves a
+large unused headroom. A pair that leaves every cluster out raises no strobe
+(section 14.7.5), so λ and the history are unchanged by it.
+
 No window value enters λ, because a window lags the power after a cap step
 and would hold λ up long after the ceiling had met the new cap.
 
@@ -1018,7 +1057,7 @@ Output                                 Cycle
 Total power                            V + 1
 Windows 0, 1, 2 (when due)             V + 6, 7, 8
 Current filter                         V + 9
-Headroom and current headroom          V + 12
+Headroom                               V + 12
 Ceiling and its active flag            V + 15
 λ                                      S + 3
 =====================================  ==========
@@ -2509,12 +2548,20 @@ Every kept cluster also updates two per-code terms, kept from pair to pair
 for the budget and the crossings:
 
 - the cost per code ``q = (max(g_P, 0) · RECIP(g)) >> 15``,
-- the gain per code ``y = ±((|G_T| · RECIP(g)) >> 15)``, with the sign of
-  ``G_T``,
+- the gain per code ``y = ±((|g_T| · RECIP(g)) >> 15)``, with the sign of
+  ``g_T``,
 
 where ``RECIP(g) = ⌈32768 / g⌉`` for the gap *g* of 1 to 30, a constant
-table. *q* is in the units of ``g_P`` (budget units) and *y* in those of
-``G_T``, both per frequency code.
+table, and ``g_T`` and ``g_P`` are the pair's own gradients (section 14.5.2).
+``|g_T|`` is at most 32768 and is taken as a 16-bit unsigned operand. *q* is
+in the units of ``g_P`` (budget units) and *y* in those of ``G_T``, both per
+frequency code.
+
+Both terms use the raw gradient of the pair whose gap they divide by. The gap
+alternates with HALF_DELTA from pair to pair, while ``G_T`` spans several
+pairs, so a gain formed from ``G_T`` swung with the gap, and the crossing's
+gain per budget unit, and with it the set of poorer clusters, changed at
+every pair.
 
 14.6 Targets and crossings
 --------------------------
@@ -2560,25 +2607,107 @@ are 0 when the estimates are absent.
 
 No crossing is tested at a computation that ends no pair (the first after
 a start). When ``e* > e``, the crossing set *X* holds the clusters with
-``t_c(0) > F(e)``. A crossing opens every code of entry *e** to its members,
-so each member is credited with ``u_c = max(t_c(0), min(hi_c, F(e*)))``, and
-the gain is ``G_X = Σ y_c · (u_c − F(e))`` over *X*. The crossing is taken
-when the estimates are present and
+``t_c(0) > F(e)``. A crossing opens every code of entry *e** to the clusters
+that climb, so each is credited with ``w_c = max(0, u_c − F(e))`` codes, with
+``u_c = max(t_c(0), min(hi_c, F(e*)))``. Every member of *X* and every other
+cluster with a step up (``m_c`` > 0) is credited. The gain and the predicted
+cost of the crossing, summed over the eight clusters and exact, are
+
+``G_X = Σ y_c · w_c`` (28-bit signed) and
+``C_X = D_R + Σ q_c · w_c`` (27 bits),
+
+where ``w_c`` is 0 for a cluster outside *X* with ``m_c ≤ 0``. For a cluster
+outside *X* ``t_c(0) ≤ F(e)``, so its credit is ``max(0, min(hi_c, F(e*)) −
+F(e))``. The credit of these clusters enters ``G_X`` and ``C_X`` only. The
+crossing set, the best member, the clamps and the parked members are those of
+*X*.
+
+The crossing passes its λ test when the estimates are present and
 
 - in cap-and-climb mode, ``G_X > T_R + D``,
 - in energy-efficiency mode, every cluster of *X* was kept and elastic in this
   pair.
 
-Otherwise it is refused: every cluster of *X* takes ``X_c = F(e)`` and is
-reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min and *h* none
-at the end of the computation.
+It is taken when it passes its λ test and, in cap-and-climb mode, could also
+fit (below). Otherwise it is refused: every cluster of *X* takes ``X_c =
+F(e)`` and is reported parked (CLIMB_STATUS.PARKED), and its *k* takes k_min
+and *h* none at the end of the computation. A crossing refused because it
+could not fit is treated exactly as one refused by its λ test, and it asks
+nothing (section 14.7.5).
 
 The credit matters where a poorer cluster must give up power for a crossing.
 Credited with only this pair's step, a crossing of δ codes into an entry of
 1.5δ codes was priced below the poorer cluster's own ratio, and each waited
 for the other: λ settled at the crossing's price, the poorer cluster sat in
 its dead band, and the exchange scenario stayed below 97 % at two of three
-LFSR seeds.
+LFSR seeds. The clusters outside *X* that step up are credited because they
+gain the same entry. Without them a crossing with few members is priced
+mostly by ``D_R``, its ``G_X / C_X`` lies below every cluster's own ratio, no
+cluster counts as poorer and the crossing never fits, as after a change from
+thermal-only mode with every cluster below the entry edge.
+
+Fit of a crossing up. The test is made in cap-and-climb mode for a crossing
+that passed its λ test, before the levels of section 14.7.2, and uses the
+values below.
+
+================  ==============================================================
+Quantity          Definition
+================  ==============================================================
+*b*               The best member, the member of *X* with the highest
+                  ``y_c / q_c``
+``C_min``         ``D_R + q_b · max(0, t_b(0) − b_b)``, the smallest cost of
+                  the crossing, 24 bits
+``n_X``           ``max(0, msb(G_X | C_X) − 15)``
+``G'``, ``C'``    ``G_X >> n_X`` and ``C_X >> n_X``, both below 2\ :sup:`16`
+*F*               ``Σ q_p · max(0, b_p − F_LO)`` over the poorer clusters *p*,
+                  26 bits
+================  ==============================================================
+
+The members are ranked in three classes, highest first: ``q_c = 0`` with
+``y_c > 0``, then ``q_c > 0``, then ``q_c = 0`` with ``y_c ≤ 0``. Within the
+middle class member *i* ranks above member *j* when ``y_i · q_j > y_j · q_i``
+(exact, signed). Members of equal rank, including any two of the first or of
+the last class, are tied, and a tie goes to the lower index. ``b_b`` is the
+base code with which the pair ran, so the product in ``C_min`` is the cost of
+the best member's own full step, before any crossing clamp.
+
+A cluster *p* other than *b*, a member of *X* or not, is *poorer* when all of
+the following hold:
+
+- it was kept in this pair (section 14.5.1), so its filtered gradients were
+  updated,
+- it was elastic in this pair (section 14.5.3),
+- ``G_P,p > 0``,
+- ``G_T,p · C' + D · C' < G' · G_P,p``, with ``G_T,p`` and ``G_P,p`` its new
+  filtered gradients and exact products.
+
+The last condition is the cap rule's step-down condition at ``λ = G_X /
+C_X``, the crossing's gain per budget unit, scaled to 16-bit operands as the
+energy-efficiency rule scales ``T_e`` and ``P_e`` (section 14.5.3). ``G_X`` is
+positive whenever the test is made, because ``T_R`` and *D* are not negative.
+On the unsigned multiplier ``G_T,p · C'`` is formed as ``|G_T,p| · C'`` and
+takes the sign of ``G_T,p``, while ``D · C'`` and ``G' · G_P,p`` have
+unsigned operands.
+
+The crossing could fit when both of the following hold, exact and signed:
+
+- ``H + F ≥ C_min``, with *H* the headroom of section 14.7.1 including the
+  current term,
+- ``H_X + F ≥ C_min``, with ``H_X`` the room under the current limit at the
+  target voltage (section 14.7.1). This side is met when ``H_X`` is 65535,
+  which includes every computation with ``telem.stale[0]`` high in cycle
+  *E* + 1.
+
+It is then taken and goes on to the levels as before, where the budget can
+still cut it. Otherwise it is refused.
+
+A poorer cluster is counted whatever its own verdict, because at a λ below
+its ratio it asks up or sits parked beside the members, and only a rising λ
+turns it down. A cluster below κ is left out, because it already steps down
+toward its knee and λ cannot move it below the knee. So a refused crossing
+asks while λ could still free enough power for it, λ climbs until a poorer
+cluster has stepped down far enough or λ prices the crossing out, and a
+crossing that can never fit sends no cluster down for nothing.
 
 14.6.3 Crossing down
 ~~~~~~~~~~~~~~~~~~~~
@@ -2619,16 +2748,18 @@ power by its time constant.
 The current term keeps the climber from climbing into the current limit and
 leaving the limiter's ceiling to cut it back every pair. It is formed from the
 compute rail's median voltage ``V_c`` and current ``I_c``, the flag
-``telem.stale[0]``, ILIMIT and the compute rail gain ``GAIN_C``, all sampled
-in cycle *E* + 1, and from the current sums ``I±`` of the two windows (each
-in-window proxy sample adds ``telem.i_med[0]`` of its cycle to a 28-bit sum of
-its half, cleared at the settle point):
+``telem.stale[0]``, ILIMIT, IGUARD and the compute rail gain ``GAIN_C``, all
+sampled in cycle *E* + 1, and from the current sums ``I±`` of the two windows
+(each in-window proxy sample adds ``telem.i_med[0]`` of its cycle to a 28-bit
+sum of its half, cleared at the settle point). The table below defines it.
 
 ====================  ==============================================================
 Quantity              Definition
 ====================  ==============================================================
+``I_L``               ``max(0, ILIMIT − IGUARD)``, the current limit less its guard
 ``I_n``               ``max(I_c · n, (I+ + I−) >> 1)``, the present current times *n*
-``R_I``               ``min(65535, max(0, ILIMIT · n − I_n))``
+``L_n``               ``I_L · n``, 28 bits, exact
+``R_I``               ``min(65535, max(0, L_n − I_n))``
 ``W_I``               ``min(65535, (R_I · V_c) >> 8)``
 ``H_I``               ``((W_I · GAIN_C) >> 16) >> P_SHIFT``
 ====================  ==============================================================
@@ -2639,6 +2770,49 @@ H``, H takes ``H_I``. While compute telemetry is stale its samples hold their
 last fresh values, so the current term is left out and H is the power term
 alone. The power term then counts the proxy's rail estimate through the
 limiter's total, and the limiter's ceiling still watches the held current.
+The guard band keeps the climber's last step below the level at which the
+ceiling falls, which is the limit itself.
+
+A crossing up raises the rail, and at a higher voltage the same current
+limit allows more power. In cap-and-climb mode the fit of a crossing up
+(section 14.6.2) is therefore also judged against the current limit at the
+voltage of its entry *e**. The rail's sample voltage after the crossing is
+taken as ``V_c`` raised by the proxy's voltage map over the code rise ``Δ_V =
+V(e*) − V(e)``, that is by ``Δ_V · VMAP_SLOPE / 256``, so that the load
+line's drop at the present current carries over. The power that the limit
+allows in addition at that voltage, in budget units, is formed as in the
+table below, with VMAP_SLOPE as active in cycle *E* + 1.
+
+====================  ==============================================================
+Quantity              Definition
+====================  ==============================================================
+``x_L``               ``msb(L_n) − 15``, at most 12
+``L_m``               ``L_n · 2^(−x_L)``, 16 bits with bit 15 set (0 when ``L_n`` = 0)
+``U_1``               ``(L_m · VMAP_SLOPE) >> 16``
+``U_2``               ``(U_1 · GAIN_C) >> 16``
+``U``                 ``(U_2 · Δ_V) · 2^(x_L − P_SHIFT)``, rounded down
+``H_X``               ``min(65535, H_I + U)``, or 65535 when ``W_I`` = 65535 or
+                      ``telem.stale[0]`` was high in cycle *E* + 1
+====================  ==============================================================
+
+``U_2 · 2^x_L`` is ``I_L · n · VMAP_SLOPE · GAIN_C / 2^32``, the power per
+voltage code at the current limit over *n* samples, so ``H_X`` is the room
+under ``I_L`` times the target voltage. While the present current is within
+``I_L``, a crossing fits on this side when the compute power that stays after
+the poorer clusters have freed theirs, plus the crossing's smallest cost,
+stays within ``I_L`` times the target voltage. Every shift truncates, so
+``U`` never exceeds the exact value.
+
+The current side is part of the fit and not a check of its own, because a
+refused crossing asks nothing. Checked alone, a crossing at the current limit
+was refused in every pair, λ fell to its floor, no poorer cluster stepped
+down to make room, and the climber stayed at entry 12 of the current-limit
+scenario. Within the fit the crossing keeps asking while the poorer clusters
+could still free enough power under the limit.
+
+A ``W_I`` of 65535 means that the present room is beyond what the check
+resolves, and the current side is then met. In energy-efficiency mode no
+crossing is judged against the current limit.
 
 14.7.2 Levels
 ~~~~~~~~~~~~~
@@ -2699,18 +2873,40 @@ where ``Q_0`` is the cost of level 0 (section 14.7.2, with the clamps of the
 crossing decisions) and ``D_X = D_R`` when a crossing up was taken in
 cap-and-climb mode, and 0 otherwise. An energy-efficiency crossing is decided
 by elasticity, not by λ, so it asks nothing. A refused crossing parks its
-members at ``F(e)``, so their codes above ``F(e)`` ask nothing. The headroom
-handed over is *H* of section 14.7.1, clamped to ±(2\ :sup:`20` − 1).
+members at ``F(e)``, so their codes above ``F(e)`` ask nothing, and this
+holds for a crossing refused because it could not fit (section 14.6.2) as for
+one refused by its λ test. A crossing that passed both tests keeps asking
+while the budget cuts it. The headroom handed over is *H* of section 14.7.1,
+clamped to ±(2\ :sup:`20` − 1).
 
-The table below gives the strobe.
+The largest single ask is
+
+``A_max = min(2^20 − 1, max(D_X, max over c of q_c · max(0, t_c(0) − b_c)))``,
+
+with every term taken as it enters ``Q_0``, after the crossing clamps. The
+limiter compares it with its error (section 9.3).
+
+The price strobe is raised only for a pair that measured something. A
+cluster counts when it was kept, so that it updated its filtered gradients:
+it was measured (no commit inside the pair, not left out, rail and sample
+conditions met) and not flagged by the phase test. A pair in which no cluster
+was kept, such as the pair that carries the commit of a cap change or one
+whose rail moved over a settle point, raises no strobe, and λ and its
+history hold. The asks, the largest ask and the headroom are still formed and
+shown on the interface.
+
+The table below gives the strobe and the values that go with it.
 
 =======================  ======================================================
 Signal                   Value
 =======================  ======================================================
 ``climb.price_valid``    High for one cycle *S* = *Z* + 1 after a computation
-                         that ended a pair. A computation abandoned by a stop,
-                         or one that ended no pair, raises no strobe.
-``climb.asks``           *A*, from *W* + 37 until the next computation sets it
+                         that ended a pair in which at least one cluster was
+                         kept. A computation abandoned by a stop, one that
+                         ended no pair, or one that kept no cluster raises no
+                         strobe.
+``climb.asks``           *A*, from *W* + 85 until the next computation sets it
+``climb.ask_max``        ``A_max``, 20 bits, with the same timing
 ``climb.room``           *H*, clamped, with the same timing
 ``climb.running``        High from cycle *R* + 1 to the cycle in which the
                          climber stops (section 14.1)
@@ -2732,8 +2928,8 @@ marks the reference invalid.
 -----------
 
 The computation follows a fixed schedule up to the estimate request, then
-waits for the estimates, and ends a fixed 160 cycles after *W*, in cycle ``Z
-= W + 160``. The table below gives the cycles relative to the pair tick *E*
+waits for the estimates, and ends a fixed 208 cycles after *W*, in cycle ``Z
+= W + 208``. The table below gives the cycles relative to the pair tick *E*
 and to *W*. A value written "at *t*" changes at the clock edge that ends cycle
 *t* and is seen from *t* + 1.
 
@@ -2748,9 +2944,13 @@ Phase tests, cluster *c*                             *E* + 4 + 16c to *E* + 19 +
 Gradients and step rule, cluster *c*                 *E* + 132 + 32c to *E* + 163 + 32c
 CLIMB_GT, CLIMB_GP, CLIMB_STEP of *c*, per-code      at *E* + 163 + 32c
 terms of *c*
-Estimate request                                     *E* + 392
+Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
+Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
-Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 160
+Room at the target voltage ``H_X``                   at *W* + 2
+Crossing fit, clamps and parked members              at *W* + 69
+Asks, largest ask and room                           at *W* + 84
+Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 208
 PAIR_DISCARD, step after a park or a cut, interrupt
 Events of the pair end                               valid in *Z* + 1
 − requests at a mid tick *M*                         at *M*
@@ -2760,15 +2960,49 @@ Start of cycle *R*: base, filters, steps, LFSR       at *R*
 ===================================================  ===========================
 
 A read between *E* + 1 and *Z* can see some clusters' gradients updated and
-others not. The computation ends at the latest in *E* + 2600, and the epoch
+others not. The computation ends at the latest in *E* + 2648, and the epoch
 must be longer than that. With the proxy answering in the round after the
 request (section 13.7), *W* is *E* + 772 at 400 cycles per µs and the
-computation ends in *E* + 932. A pair tick that meets a computation still in
+computation ends in *E* + 980. A pair tick that meets a computation still in
 progress starts no new one.
 
 The multiplier has two stages. The partial products of the operands selected
 in cycle *t* are reduced to carry-save words at *t*, and their sum is written
 as the product at *t* + 1.
+
+After *W* the multiplier serves the products below, one a cycle. A cycle
+gives the one in which the operands are selected, and the product is seen two
+cycles later.
+
+=======================================================  ===========================
+Products                                                 Cycle
+=======================================================  ===========================
+Rail change, headroom and current terms                  *W* + 2 to *W* + 7
+Crossing gain ``|y_c| · (u_c − F(e))`` of cluster *c*    *W* + 8 + c
+Current room and δ check                                 *W* + 16, *W* + 17, *W* + 19
+Crossing cost ``q_c · (u_c − F(e))`` of cluster *c*      *W* + 20 + c
+Ranking, first round (members 0 and 1, 2 and 3, …)       *W* + 28 to *W* + 35
+Ranking, second round                                    *W* + 36, *W* + 37, *W* + 39,
+                                                         *W* + 40
+``D · C'``                                               *W* + 38
+Poorer test, ``|G_T,p| · C'`` then ``G' · G_P,p``, for   *W* + 41 to *W* + 43,
+*p* = 0 to 7 in turn                                     *W* + 46 to *W* + 58
+Ranking, final                                           *W* + 44 and *W* + 45
+``q_p · max(0, b_p − F_LO)`` of cluster *p*              *W* + 59 + p
+``q_b · max(0, t_b(0) − b_b)``                           *W* + 67
+Level *j*, cluster terms                                 *W* + 72 + 16j to
+                                                         *W* + 79 + 16j
+Level *j*, rail test                                     *W* + 84 + 16j and
+                                                         *W* + 85 + 16j
+=======================================================  ===========================
+
+The crossing gain is complete at *W* + 18, the λ tests at *W* + 20, the cost
+``C_X`` at *W* + 29 and *b* at *W* + 47. ``n_X`` is formed at *W* + 30 and
+``G'`` and ``C'`` at *W* + 31. The fit is decided at *W* + 69, with the
+headroom *H* as it stands at *W* + 59, and the levels run from *W* + 70 to
+*W* + 199. A ranking match takes two products, ``|y_j| · q_i`` and ``|y_i| ·
+q_j`` for the lower index *i* and the higher index *j*, and the sign of each
+*y* is applied to its product.
 
 14.9 Registers
 --------------
@@ -2888,9 +3122,13 @@ Crossing needs the estimates and none arrive         Crossing up refused (parked
 Estimates while compute telemetry is stale           Taken as given. The proxy forms both through its
                                                      voltage map in either case (section 13).
 ``est_valid`` outside the wait, or after a stop      Ignored.
-λ update after a pair end                            The strobe of one computation moves λ by *Z* + 4,
-                                                     long before the next computation samples it at
-                                                     *E* + 132.
+λ update after a pair end                            The strobe of one computation moves λ by *Z* + 4
+                                                     (seen from *S* + 3, section 9.3), long before the
+                                                     next computation samples it at *E* + 132.
+Commit at epoch tick *E* with a price strobe in      A strobe in cycle *S* ≤ *E* completes with the old
+the limiter (*S* from *E* − 2 to *E* + 1)            settings and history, and the history is cleared
+                                                     at the end of *E* + 1. A strobe in *E* + 1 uses
+                                                     the new settings and a clear history.
 Disable, safe point or reset during the              Abandoned. Clusters already written keep their
 computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
@@ -2938,11 +3176,21 @@ LAMBDA_SHIFT      4          The cap rule then balances at λ = 10·μ, with μ 
 LAMBDA_MIN        0          No price without a binding cap
 LAMBDA_MAX        4000       Above 10·μ of the best cluster at the lowest voltage where
                              a cap can bind (μ of 38 to 240)
-LAMBDA_CFG        4          λ moves by 1/16 of the shortfall per pair. A crossing's
-                             rail change is several hundred budget units, so a
-                             smaller shift swings λ across every cluster's ratio
-                             in one pair, and a larger one leaves too few pairs
-                             for the exchange of power between clusters
+LAMBDA_CFG        3          At full rate λ moves by 1/8 of the error per pair. The
+                             bound limits a large error and the adaptive shift
+                             halves the move near the settling point, so the full
+                             rate can be twice the fixed 1/16 needed without them,
+                             and a cap change is met in fewer pairs
+LAMBDA_SPAN       3          Three sign changes take the move to 1/64 of the error,
+                             so the relay of one step's cost about the settling
+                             point shrinks eightfold. Each further count costs one
+                             more pair to return to full rate after a settled relay
+LAMBDA_MOVE       128        The unhalved asks of grown steps at the cap, or the
+                             unused headroom after a cap raise, can reach thousands
+                             of budget units, several hundred of λ at full rate. At
+                             128 a pair moves λ by at most a third of its lowest
+                             settled value (10·μ with μ of 38), and λ still crosses
+                             the settled range of 380 to 2400 in 16 pairs
 GUARD0..2         LIMIT/128  The budget and λ count from LIMIT − GUARD. A wider band
                              costs throughput at every binding cap
 ================  =========  ===========================================================

@@ -38,7 +38,8 @@ module lyr_climb
   localparam int unsigned REF_W     = WORK_SUM_W + 1;
   localparam int unsigned US_W      = 11;
   localparam int unsigned LFSR_W    = 16;
-  localparam logic [SLOT_W-1:0] SLOT_IRQ = SLOT_W'(159);
+  localparam logic [SLOT_W-1:0] SLOT_IRQ = SLOT_W'(207);
+  localparam int unsigned      SLOT_NEW = 200;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
   // verilog_format: on
 
@@ -92,136 +93,49 @@ module lyr_climb
   logic                      pair_open_q;
   logic                      commit_in_pair_q;
   logic   [NUM_CLUSTERS-1:0] skip_q;
-  logic   [        US_W-1:0] us_count_q;
-  logic                      settled_q;
   logic                      window_q;
   logic                      half_q;
-  logic   [             9:0] settle_us;
   logic                      settle_hit;
   logic                      no_settle;
   logic                      rail_off_q;
-  logic                      rail_moved;
-  logic                      en_rail_off;
-  vcode_t                    rail_code_q;
-  logic                      en_rail_code;
   logic   [NUM_CLUSTERS-1:0] left_now;
   logic   [NUM_CLUSTERS-1:0] fault_now;
   fcode_t [NUM_CLUSTERS-1:0] request_q;
-  logic                      en_pair_open;
-  logic                      en_commit_flag;
-  logic                      en_skip;
-  logic                      en_us_count;
-  logic                      en_settle;
 
-  assign settle_us = (cfg.climb_cfg.settle_us == '0) ? 10'd1 : cfg.climb_cfg.settle_us;
-  assign settle_hit = tick.us_tick && !tick.epoch_tick && run_q && pair_open_q && !settled_q &&
-                      !busy && ((us_count_q + US_W'(1)) == US_W'(settle_us));
-  assign no_settle = tick.epoch_tick && run_q && pair_open_q && !settled_q;
-
-  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_left
-    assign fault_now[c] = dvfs.clk_fault[c];
-    assign left_now[c]  = dvfs.clk_busy[c] || dvfs.clk_fault[c] ||
-                          (dvfs.fcode_ack[c] != grant.grant[c]) ||
-                          (grant.grant[c] != request_q[c]);
-  end
-
-  // A pair is open from its start to the pair tick that ends it
-  assign en_pair_open = last || (pair_tick && run_q) || stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_open_q <= 1'b0;
-    end else if (en_pair_open) begin
-      pair_open_q <= last && run_now;
-    end
-  end
-
-  // One rail code from the + settle point to the end of the pair. The code is
-  // taken from the rail, not from the entry, because a divider hop can run a
-  // clock one code above its request and hold the rail one entry higher.
-  assign en_rail_code = settle_hit && !tick.pair_phase;
-  assign rail_moved   = ((settle_hit && tick.pair_phase) || window_q) &&
-                        (dvfs.vcode_ack[RAIL_COMPUTE] != rail_code_q);
-  assign en_rail_off = (rail_moved && !rail_off_q) || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_code_q <= '0;
-    end else if (en_rail_code) begin
-      rail_code_q <= dvfs.vcode_ack[RAIL_COMPUTE];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rail_off_q <= 1'b0;
-    end else if (en_rail_off) begin
-      rail_off_q <= !last && !start;
-    end
-  end
-
-  // A commit pulse in the pair tick cycle is taken as a commit at that tick,
-  // not inside the pair. The register file sends it one cycle later, and both
-  // timings must keep the ended pair.
-  logic commit_inside;
-
-  assign commit_inside  = cfg.commit && pair_open_q && !pair_tick;
-  assign en_commit_flag = commit_inside || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_in_pair_q <= 1'b0;
-    end else if (en_commit_flag) begin
-      commit_in_pair_q <= commit_inside && !last && !start;
-    end
-  end
-
-  assign en_skip = settle_hit || no_settle || last || start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skip_q <= '0;
-    end else if (en_skip) begin
-      if (last || start) begin
-        skip_q <= '0;
-      end else if (no_settle) begin
-        skip_q <= '1;
-      end else begin
-        skip_q <= skip_q | left_now;
-      end
-    end
-  end
-
-  // Microsecond ticks since the epoch tick
-  assign en_us_count = tick.us_tick && run_now;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      us_count_q <= '0;
-    end else if (en_us_count) begin
-      if (tick.epoch_tick) begin
-        us_count_q <= '0;
-      end else if (us_count_q != '1) begin
-        us_count_q <= us_count_q + US_W'(1);
-      end
-    end
-  end
-
-  assign en_settle = settle_hit || (tick.epoch_tick && run_q) || stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settled_q <= 1'b0;
-      window_q  <= 1'b0;
-      half_q    <= 1'b0;
-    end else if (en_settle) begin
-      settled_q <= settle_hit;
-      window_q  <= settle_hit;
-      if (settle_hit) begin
-        half_q <= tick.pair_phase;
-      end
-    end
-  end
+  lyr_climb_settle #(
+      .US_W(US_W)
+  ) u_settle (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_now       (run_now),
+      .run_q         (run_q),
+      .start         (start),
+      .stop          (stop),
+      .busy          (busy),
+      .last          (last),
+      .pair_tick     (pair_tick),
+      .us_tick       (tick.us_tick),
+      .epoch_tick    (tick.epoch_tick),
+      .pair_phase    (tick.pair_phase),
+      .commit        (cfg.commit),
+      .cfg_settle_us (cfg.climb_cfg.settle_us),
+      .clk_busy      (dvfs.clk_busy),
+      .clk_fault     (dvfs.clk_fault),
+      .fcode_ack     (dvfs.fcode_ack),
+      .vcode_ack     (dvfs.vcode_ack[RAIL_COMPUTE]),
+      .grant         (grant.grant),
+      .request       (request_q),
+      .pair_open     (pair_open_q),
+      .commit_in_pair(commit_in_pair_q),
+      .skip          (skip_q),
+      .window        (window_q),
+      .half          (half_q),
+      .settle_hit    (settle_hit),
+      .no_settle     (no_settle),
+      .rail_off      (rail_off_q),
+      .left_now      (left_now),
+      .fault_now     (fault_now)
+  );
 
   // ==========================================================================
   // Measurement
@@ -423,7 +337,9 @@ module lyr_climb
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
   logic        [       PWR_W+1:0] asks;
+  logic        [       PWR_W+1:0] ask_max;
   logic signed [       PWR_W+2:0] room;
+  logic        [NUM_CLUSTERS-1:0] kept;
   logic                           any_rise;
   logic        [            19:0] spread_delta;
   fcode_t      [NUM_CLUSTERS-1:0] clamp;
@@ -454,6 +370,9 @@ module lyr_climb
       .first           (seq_first),
       .go              (seq_done),
       .pair_valid      (pair_valid),
+      .grad_on         (grad_on),
+      .grad_slot       (grad_slot),
+      .grad_cluster    (grad_cluster),
       .effic           (cfg.arb_cfg.mode == MODE_EFFIC),
       .cfg_delta       (cfg.climb_cfg.delta),
       .cfg_p_shift     (cfg.climb_cfg.p_shift),
@@ -471,8 +390,10 @@ module lyr_climb
       .move            (move),
       .cost            (cost),
       .gain            (gain),
+      .grad_t_filt     (grad_t_filt),
+      .grad_p_filt     (grad_p_filt),
       .elastic         (elastic),
-      .kept            (measured & ~flagged),
+      .kept            (kept),
       .lambda          (lambda_held),
       .samples         (samples[1]),
       .total_sum       (total_sum),
@@ -481,7 +402,9 @@ module lyr_climb
       .current_now     (telem.i_med[RAIL_COMPUTE]),
       .current_stale   (telem.stale[RAIL_COMPUTE]),
       .current_limit   (cfg.limit_cfg.ilimit),
+      .current_guard   (cfg.limit_cfg.iguard),
       .compute_gain    (cfg.telem_cfg.gain[RAIL_COMPUTE]),
+      .vmap_slope      (cfg.proxy_cfg.vmap_slope),
       .sign_next       (lfsr_next[NUM_CLUSTERS-1:0]),
       .est_req         (proxy.est_req),
       .est_vcode       (proxy.est_vcode),
@@ -501,6 +424,7 @@ module lyr_climb
       .chosen_sum      (chosen_sum),
       .headroom        (headroom),
       .asks            (asks),
+      .ask_max         (ask_max),
       .room            (room),
       .any_rise        (any_rise),
       .spread_delta    (spread_delta),
@@ -512,10 +436,13 @@ module lyr_climb
       .delta_code      (delta_code)
   );
 
+  assign kept = measured & ~flagged;
+
   lyr_climb_pair #(
-      .SLOT_W(SLOT_W),
-      .SUM_W (SUM_W),
-      .HEAD_W(HEAD_W)
+      .SLOT_W  (SLOT_W),
+      .SLOT_NEW(SLOT_NEW),
+      .SUM_W   (SUM_W),
+      .HEAD_W  (HEAD_W)
   ) u_pair (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -553,16 +480,19 @@ module lyr_climb
   // ==========================================================================
   // Price strobe to the limiter
   // ==========================================================================
+  // A pair that kept no cluster has nothing to price, so λ holds
   logic price_valid_q;
+  logic price_due;
   logic en_price_valid;
 
-  assign en_price_valid = (last && pair_valid) || price_valid_q;
+  assign price_due      = last && pair_valid && (kept != '0);
+  assign en_price_valid = price_due || price_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       price_valid_q <= 1'b0;
     end else if (en_price_valid) begin
-      price_valid_q <= last && pair_valid;
+      price_valid_q <= price_due;
     end
   end
 
@@ -703,12 +633,11 @@ module lyr_climb
   assign climb.running           = run_q;
   assign climb.price_valid       = price_valid_q;
   assign climb.asks              = asks;
-  assign climb.ask_max           = asks;
+  assign climb.ask_max           = ask_max;
   assign climb.room              = room;
 
-  // CLIMB_CFG0 bits 19:16 are reserved, and the current headroom is the
-  // ceiling's to act on
+  // CLIMB_CFG0 bits 19:16 are reserved
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.climb_cfg.rail_shift, limit.i_headroom};
+  assign unused_inputs = ^cfg.climb_cfg.rail_shift;
 
 endmodule

@@ -44,6 +44,7 @@ rtl/lyr_proxy_round.sv
 rtl/lyr_proxy_power.sv
 rtl/lyr_proxy.sv
 rtl/lyr_climb_pkg.sv
+rtl/lyr_climb_settle.sv
 rtl/lyr_climb_meas.sv
 rtl/lyr_climb_seq.sv
 rtl/lyr_climb_step.sv
@@ -53,6 +54,9 @@ rtl/lyr_climb_level.sv
 rtl/lyr_climb_tick.sv
 rtl/lyr_climb_headroom.sv
 rtl/lyr_climb_delta.sv
+rtl/lyr_climb_target.sv
+rtl/lyr_climb_fit.sv
+rtl/lyr_climb_cross.sv
 rtl/lyr_climb_budget.sv
 rtl/lyr_climb_pair.sv
 rtl/lyr_climb_status.sv

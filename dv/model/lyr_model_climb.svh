@@ -46,7 +46,7 @@ class climb_config;
     t_shift      = 5;
     p_shift      = 0;
     phase_thr    = 'h10;
-    dead_band    = 64;
+    dead_band    = 'hA0;
     lambda_shift = 4;
     for (int c = 0; c < 8; c++) begin
       fmax[c] = 255;
@@ -201,7 +201,6 @@ class climb_inputs;
   int          limit_ceiling;
   bit          ceil_active;
   int          headroom;
-  int          i_headroom;
   int          total_pwr;
   int          therm_ceiling [8];
   bit          oc_active;
@@ -215,7 +214,9 @@ class climb_inputs;
   int          i_med;
   bit          stale;
   int          ilimit;
+  int          iguard;
   int          gain;
+  int          vmap_slope;
 
   function new();
     cfg = new();
@@ -230,7 +231,6 @@ class climb_inputs;
     limit_ceiling = 255;
     ceil_active   = 1'b0;
     headroom      = 0;
-    i_headroom    = 0;
     total_pwr     = 0;
     vcode_ack     = 0;
     oc_ceiling    = 255;
@@ -242,7 +242,9 @@ class climb_inputs;
     i_med         = 0;
     stale         = 1'b1;
     ilimit        = 'hFFF;
+    iguard        = 0;
     gain          = 0;
+    vmap_slope    = 'h100;
   endfunction
 endclass
 
@@ -265,6 +267,13 @@ class climb_pair_record;
   bit       half_delta;
   bit       estimates;
   bit       crossed;
+  bit       fit_tested;
+  bit       fits;
+  int       best_member;
+  bit [7:0] poorer;
+  longint   smallest_cost;
+  longint   freed;
+  longint   target_room;
   int       level;
   int       final_entry;
   int       hi_fault;
@@ -302,7 +311,7 @@ class climb_model;
   localparam int REQUEST_AT    = 392;
   localparam int WAIT_FIRST    = 393;
   localparam int WAIT_LAST     = 2440;
-  localparam int END_AFTER_W   = 160;
+  localparam int END_AFTER_W   = 208;
   localparam int DIR_NONE      = 0;
   localparam int EV_DISCARD    = 'h40;
   localparam int EV_PHASE      = 'h41;
@@ -332,7 +341,9 @@ class climb_model;
 
   // Price strobe to the limiter, high in the cycle after a pair end
   bit       price_valid;
+  bit       price_formed;
   int       asks;
+  int       ask_max;
   int       room;
 
   // Event shown in the next cycle
@@ -411,7 +422,11 @@ class climb_model;
   int       job_current;
   bit       job_stale;
   int       job_ilimit;
+  int       job_iguard;
   int       job_gain;
+  int       job_vmap_slope;
+  longint   limit_current;
+  bit       room_unresolved;
   longint   current_term;
   int       job_count    [2];
   bit [7:0] kept;
@@ -451,6 +466,12 @@ class climb_model;
   int       crossings_up;
   int       crossings_down;
   int       refusals;
+  int       fit_refusals;
+  int       current_refusals;
+  int       current_checks;
+  int       fits_by_freed;
+  int       poorer_counted;
+  int       best_class_hits [3];
   int       budget_refusals;
   int       unused_savings;
   int       saturated_changes;
@@ -462,6 +483,7 @@ class climb_model;
   int       level_hits   [9];
   int       absent_estimates;
   int       current_limited;
+  int       silent_pairs;
   bit       trace;
 
   function new();
@@ -537,6 +559,12 @@ class climb_model;
     crossings_up  = 0;
     crossings_down = 0;
     refusals      = 0;
+    fit_refusals  = 0;
+    current_refusals = 0;
+    current_checks   = 0;
+    fits_by_freed = 0;
+    poorer_counted = 0;
+    for (int k = 0; k < 3; k++) best_class_hits[k] = 0;
     budget_refusals = 0;
     unused_savings  = 0;
     saturated_changes = 0;
@@ -548,6 +576,7 @@ class climb_model;
     for (int j = 0; j < 9; j++) level_hits[j] = 0;
     absent_estimates = 0;
     current_limited  = 0;
+    silent_pairs     = 0;
     records.delete();
     last_record   = null;
     clear_sums(0);
@@ -647,6 +676,7 @@ class climb_model;
     est_req   = 1'b0;
     ev_valid  = 1'b0;
     price_valid = 1'b0;
+    price_formed = 1'b0;
     irq       = 1'b0;
 
     // Stop: pair, computation and any awaited estimate abandoned
@@ -901,7 +931,9 @@ class climb_model;
     job_current = in.i_med;
     job_stale   = in.stale;
     job_ilimit  = in.ilimit;
+    job_iguard  = in.iguard;
     job_gain    = in.gain;
+    job_vmap_slope = in.vmap_slope;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
@@ -1147,8 +1179,8 @@ class climb_model;
 
       // Per-code terms
       next_cost[c] = int'((longint'(max_int(g_p, 0)) * recip(gap)) >> 15);
-      magnitude    = (longint'((next_gt[c] < 0) ? -next_gt[c] : next_gt[c]) * recip(gap)) >> 15;
-      next_gain[c] = (next_gt[c] < 0) ? -int'(magnitude) : int'(magnitude);
+      magnitude    = (longint'((g_t < 0) ? -g_t : g_t) * recip(gap)) >> 15;
+      next_gain[c] = (g_t < 0) ? -int'(magnitude) : int'(magnitude);
 
       ref_mean[c]  = t_u[c] + t_d[c];
       ref_base[c]  = job_base[c];
@@ -1209,6 +1241,13 @@ class climb_model;
     return max_int(target[c], min_int(top_c[c], job_cfg.entry_top(full_entry)));
   endfunction
 
+  // Codes credited to a crossing up: every member, and every other cluster
+  // that steps up, gains the codes of entry e* above F(e)
+  function int credit_codes(int c);
+    if (target[c] <= job_cfg.entry_top(job_entry) && move[c] <= 0) return 0;
+    return max_int(0, credited(c) - job_cfg.entry_top(job_entry));
+  endfunction
+
   // Kept clusters with their own down verdict in this pair
   function bit [7:0] going_down();
     bit [7:0] result;
@@ -1219,16 +1258,135 @@ class climb_model;
     return result;
   endfunction
 
+  // Rank class of a member by gain per cost: free gain, priced, free loss
+  function int rank_class(int c);
+    if (next_cost[c] == 0) return (next_gain[c] > 0) ? 0 : 2;
+    return 1;
+  endfunction
+
+  // Member i ranks above member j by y/q, cross-multiplied in the middle class
+  function bit ranks_above(int i, int j);
+    if (rank_class(i) != rank_class(j)) return rank_class(i) < rank_class(j);
+    if (rank_class(i) != 1) return 1'b0;
+    return longint'(next_gain[i]) * longint'(next_cost[j]) >
+           longint'(next_gain[j]) * longint'(next_cost[i]);
+  endfunction
+
+  // A crossing up that passed its λ test could fit when the headroom and the
+  // power that the poorer clusters could free from their bases down to F_LO
+  // cover its smallest cost, the rail change and the best member's full step
+  function bit crossing_fits(bit [7:0] members, longint gain, longint cost, longint rail_change);
+    int     best;
+    int     shift;
+    longint gain_scaled;
+    longint cost_scaled;
+    longint smallest;
+    longint freed;
+    longint rate;
+    bit [7:0] poorer;
+
+    best = -1;
+    for (int c = 0; c < 8; c++) begin
+      if (members[c] && (best < 0 || ranks_above(c, best))) best = c;
+    end
+    smallest = rail_change +
+               longint'(next_cost[best]) * longint'(max_int(0, target[best] - base[best]));
+
+    shift       = msb(gain | cost) - 15;
+    if (shift < 0) shift = 0;
+    gain_scaled = gain >> shift;
+    cost_scaled = cost >> shift;
+
+    poorer = 0;
+    freed  = 0;
+    for (int p = 0; p < 8; p++) begin
+      if (p == best || !kept[p] || !elastic[p] || next_gp[p] <= 0) continue;
+      rate = longint'(next_gt[p]) * cost_scaled + longint'(job_cfg.dead_band) * cost_scaled;
+      if (rate < gain_scaled * longint'(next_gp[p])) begin
+        poorer[p] = 1'b1;
+        freed += longint'(next_cost[p]) * longint'(max_int(0, base[p] - job_cfg.f_lo));
+      end
+    end
+
+    record.fit_tested    = 1'b1;
+    record.best_member   = best;
+    record.poorer        = poorer;
+    record.smallest_cost = smallest;
+    record.freed         = freed;
+    record.target_room   = target_room(job_cfg.entry_vcode(full_entry) -
+                                       job_cfg.entry_vcode(job_entry));
+    record.fits          = (headroom + freed >= smallest) &&
+                           (record.target_room + freed >= smallest);
+    best_class_hits[rank_class(best)]++;
+    poorer_counted += $countones(poorer);
+    current_checks++;
+    if (record.fits && headroom < smallest) fits_by_freed++;
+    if (headroom + freed >= smallest && !record.fits) current_refusals++;
+    return record.fits;
+  endfunction
+
+  // Room under the current limit less its guard at the voltage of the entry
+  // the crossing needs: the present current room plus the power that the
+  // limit allows over the code rise, on a 16-bit mantissa of L_n
+  function longint target_room(int rise);
+    int     exponent;
+    longint mantissa;
+    longint first;
+    longint second;
+    longint extra;
+    if (job_stale || room_unresolved) return 65535;
+    exponent = msb(limit_current) - 15;
+    mantissa = (exponent >= 0) ? (limit_current >> exponent) : (limit_current << -exponent);
+    first    = (mantissa * job_vmap_slope) >> 16;
+    second   = (first * job_gain) >> 16;
+    extra    = second * rise;
+    if (exponent - job_cfg.p_shift >= 0) extra = extra << (exponent - job_cfg.p_shift);
+    else extra = extra >> (job_cfg.p_shift - exponent);
+    return min_long(65535, current_term + extra);
+  endfunction
+
+  // Headroom from the window limits, the present power and the present
+  // current, the last left out while compute telemetry is stale
+  function void form_headroom(int n);
+    longint a_term;
+    longint b_term;
+    longint c_term;
+    longint limit_n;
+    longint latest_n;
+    longint pair_n;
+    longint room_n;
+    longint volt_room;
+    a_term   = (job_least * n) >> job_cfg.p_shift;
+    b_term   = (job_total * n) >> job_cfg.p_shift;
+    c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
+    headroom = a_term - ((b_term > c_term) ? b_term : c_term);
+
+    limit_n   = longint'(max_int(0, job_ilimit - job_iguard)) * n;
+    limit_current = limit_n;
+    latest_n  = longint'(job_current) * n;
+    pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
+    if (pair_n > latest_n) latest_n = pair_n;
+    room_n    = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
+    volt_room = min_long(65535, (room_n * job_voltage) >> 8);
+    room_unresolved = (volt_room == 65535);
+    current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
+    if (!job_stale && current_term < headroom) begin
+      headroom = current_term;
+      current_limited++;
+    end
+  endfunction
+
   // Crossings and the budget level, once the estimates are in or given up
   function void decide();
     longint change;
     longint rail_change;
     longint rail_weight;
     longint gain;
-    longint a_term;
-    longint b_term;
-    longint c_term;
+    longint cost;
+    longint single;
+    longint largest;
     bit     crossed_up;
+    bit     passed;
     bit [7:0] members;
     int     e;
     int     n;
@@ -1252,18 +1410,25 @@ class climb_model;
       absent_estimates++;
     end
 
-    // Crossing up
+    form_headroom(n);
+
+    // Crossing up: its λ test, then in cap-and-climb mode whether it could fit
     if (pair_ended && full_entry > e) begin
       members = 0;
       gain    = 0;
+      cost    = rail_change;
       for (int c = 0; c < 8; c++) begin
-        if (target[c] > job_cfg.entry_top(e)) begin
-          members[c] = 1'b1;
-          gain += longint'(next_gain[c]) * longint'(credited(c) - job_cfg.entry_top(e));
-        end
+        if (target[c] > job_cfg.entry_top(e)) members[c] = 1'b1;
+        gain += longint'(next_gain[c]) * longint'(credit_codes(c));
+        cost += longint'(next_cost[c]) * longint'(credit_codes(c));
       end
-      if (estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
-                        (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0))) begin
+      passed = estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
+                             (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0));
+      if (passed && job_cfg.mode == 1 && !crossing_fits(members, gain, cost, rail_change)) begin
+        passed = 1'b0;
+        fit_refusals++;
+      end
+      if (passed) begin
         crossed_up = 1'b1;
         crossings_up++;
       end else begin
@@ -1298,48 +1463,25 @@ class climb_model;
       end
     end
 
-    // Headroom
-    a_term   = (job_least * n) >> job_cfg.p_shift;
-    b_term   = (job_total * n) >> job_cfg.p_shift;
-    c_term   = (job_total_sum[0] + job_total_sum[1]) >> (1 + job_cfg.p_shift);
-    headroom = a_term - ((b_term > c_term) ? b_term : c_term);
-
-    // Current term, left out while compute telemetry is stale
-    begin
-      longint limit_n;
-      longint latest_n;
-      longint pair_n;
-      longint room;
-      longint volt_room;
-      limit_n   = longint'(job_ilimit) * n;
-      latest_n  = longint'(job_current) * n;
-      pair_n    = (job_current_sum[0] + job_current_sum[1]) >> 1;
-      if (pair_n > latest_n) latest_n = pair_n;
-      room      = (limit_n > latest_n) ? min_long(65535, limit_n - latest_n) : 0;
-      volt_room = min_long(65535, (room * job_voltage) >> 8);
-      current_term = ((volt_room * job_gain) >> 16) >> job_cfg.p_shift;
-      if (!job_stale && current_term < headroom) begin
-        headroom = current_term;
-        current_limited++;
-      end
-    end
-
     // Lowest level that fits
-    level = 8;
+    level   = 8;
+    largest = 0;
     for (int j = 0; j < 8; j++) begin
       int     level_entry;
-      longint room;
+      longint room_left;
       level_cost = 0;
       for (int c = 0; c < 8; c++) begin
         targets[c] = target_at(c, j);
-        level_cost += longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+        single     = longint'(next_cost[c]) * longint'(max_int(0, targets[c] - base[c]));
+        level_cost += single;
+        if (j == 0 && single > largest) largest = single;
       end
       if (j == 0) full_cost = level_cost;
       if (level_cost > headroom) continue;
       level_entry = entry_of_top(targets, hi_fault);
       if (crossed_up && level_entry > e) begin
-        room = min_long(headroom - level_cost, 65535);
-        if (room * longint'(job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e)) <
+        room_left = min_long(headroom - level_cost, 65535);
+        if (room_left * longint'(job_cfg.entry_vcode(full_entry) - job_cfg.entry_vcode(e)) <
             rail_change * longint'(job_cfg.entry_vcode(level_entry) - job_cfg.entry_vcode(e))) begin
           continue;
         end
@@ -1366,12 +1508,16 @@ class climb_model;
     record.final_entry = entry_of_top(targets, hi_fault);
     if (crossed_up && record.final_entry <= e) budget_refusals++;
 
-    // Asks and headroom for λ: the full step, with the rail change of a
-    // crossing that passed its λ test
-    asks = int'(min_long(full_cost + ((crossed_up && job_cfg.mode == 1) ? rail_change : 0),
-                         (1 << 20) - 1));
-    room = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
-                (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
+    // Asks, the largest single ask and the headroom for λ: the full step,
+    // with the rail change of a crossing that passed both tests
+    if (crossed_up && job_cfg.mode == 1) begin
+      full_cost += rail_change;
+      if (rail_change > largest) largest = rail_change;
+    end
+    asks    = int'(min_long(full_cost, (1 << 20) - 1));
+    ask_max = int'(min_long(largest, (1 << 20) - 1));
+    room    = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
+                   (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
 
     record.parked     = next_parked;
     record.budget_cut = next_budget_cut;
@@ -1406,8 +1552,10 @@ class climb_model;
       return 1'b0;
     end
     for (int c = 0; c < 8; c++) begin
-      if (target[c] > edge_code) begin
-        gain += longint'(next_gain[c]) * longint'((up ? credited(c) : target[c]) - edge_code);
+      if (up) begin
+        gain += longint'(next_gain[c]) * longint'(credit_codes(c));
+      end else if (target[c] > edge_code) begin
+        gain += longint'(next_gain[c]) * longint'(target[c] - edge_code);
       end
     end
     return 1'b1;
@@ -1436,9 +1584,11 @@ class climb_model;
         last_dir[c] = DIR_NONE;
       end
     end
-    parked     = next_parked;
-    budget_cut = next_budget_cut;
-    price_valid = pair_ended;
+    parked       = next_parked;
+    budget_cut   = next_budget_cut;
+    price_formed = pair_ended;
+    price_valid  = pair_ended && kept != 0;
+    if (pair_ended && kept == 0) silent_pairs++;
 
     if (pair_ended) begin
       if (pairs < 'hFFFF) pairs++;

@@ -22,7 +22,7 @@ localparam int unsigned CLB_DEAD_BAND          = 160;
 localparam int unsigned CLB_KAPPA              = 8;
 localparam int unsigned CLB_LAMBDA_MIN         = 0;
 localparam int unsigned CLB_LAMBDA_MAX         = 4000;
-localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 4;
+localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 3;
 localparam int unsigned CLB_GUARD_DIV          = 128;
 localparam int unsigned CLB_STEP_BOUND         = 15;
 localparam int unsigned CLB_OPT_EPOCHS         = 60;
@@ -205,7 +205,6 @@ function automatic void clb_sample_inputs();
   clb_in.limit_ceiling = int'(u_dut.limit_bus.ceiling);
   clb_in.ceil_active   = (u_dut.limit_bus.ceil_active === 1'b1);
   clb_in.headroom      = int'($signed(u_dut.limit_bus.headroom));
-  clb_in.i_headroom    = int'($signed(u_dut.limit_bus.i_headroom));
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);
@@ -213,7 +212,9 @@ function automatic void clb_sample_inputs();
   clb_in.i_med         = int'(u_dut.telem_bus.i_med[RAIL_COMPUTE]);
   clb_in.stale         = (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1);
   clb_in.ilimit        = int'(u_dut.cfg_bus.limit_cfg.ilimit);
+  clb_in.iguard        = int'(u_dut.cfg_bus.limit_cfg.iguard);
   clb_in.gain          = int'(u_dut.cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
+  clb_in.vmap_slope    = int'(u_dut.cfg_bus.proxy_cfg.vmap_slope);
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -237,6 +238,15 @@ task automatic clb_check_links();
   clb_compare("pair active", u_dut.climb_bus.pair_active, clb_model.pair_active);
   clb_compare("pair count", u_dut.climb_bus.pair_count, clb_model.pairs);
   clb_compare("discard count", u_dut.stat_bus.pair_discard_count, clb_model.discard_count);
+
+  // Price strobe to the limiter
+  clb_compare("running", u_dut.climb_bus.running, clb_model.running);
+  clb_compare("price valid", u_dut.climb_bus.price_valid, clb_model.price_valid);
+  if (clb_model.price_formed) begin
+    clb_compare("asks", u_dut.climb_bus.asks, clb_model.asks);
+    clb_compare("largest ask", u_dut.climb_bus.ask_max, clb_model.ask_max);
+    clb_compare("headroom to λ", $signed(u_dut.climb_bus.room), clb_model.room);
+  end
 
   ev = u_dut.event_bus.ev_climb;
   if (clb_event_due) begin

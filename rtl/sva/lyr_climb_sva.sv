@@ -9,7 +9,7 @@ module lyr_climb_sva
     parameter int unsigned MEAS_GROUPS   = 14,
     parameter int unsigned SEQ_GROUPS    = 6,
     parameter int unsigned GRAD_GROUPS   = 5,
-    parameter int unsigned BUDGET_GROUPS = 47,
+    parameter int unsigned BUDGET_GROUPS = 69,
     parameter int unsigned PAIR_GROUPS   = 7,
     parameter int unsigned MUL_W         = 16
 ) (
@@ -43,6 +43,10 @@ module lyr_climb_sva
     input logic                           est_req,
     input logic                           est_wait,
     input logic   [             3:0]      chosen,
+    input logic                           price_valid,
+    input logic   [NUM_CLUSTERS-1:0]      kept,
+    input logic                           take_up,
+    input logic   [            15:0]      rail_ask,
 
     // Shared multiplier requests
     input logic             phase_on,
@@ -108,18 +112,25 @@ module lyr_climb_sva
   // second-cycle flag, smallest room and pair floor, set-up, wait, slots,
   // full-step targets, their top,
   // entry needed, request, members, estimates, rail difference, mean, rail
-  // cost, allowed, latest, weight, headroom, gain, compare, decide, clamp,
-  // level target, rise flag, level top, level sum, level entry, level left,
-  // level rest, rest product, chosen level, spread sums, spread, spread times
-  // δ, level decode, gain signs, level select, full-step cost, asks and
-  // headroom for λ, current limit and latest current times n, current room,
-  // room times voltage, current term, pair's mean current and present
-  // current times n
+  // cost, allowed, latest, weight, headroom, gain, compare, λ tests, crossing
+  // decision and clamp, level target, rise flag, level top, level sum, level
+  // entry, level left, level rest, rest product, chosen level, spread sums,
+  // spread, spread times δ, level decode, crossing product decode, level
+  // select, full-step cost, asks, largest ask and headroom for λ, current
+  // limit and latest current times n, current room, room times voltage,
+  // current term, pair's mean current and present current times n, then the
+  // crossing's operands and tag, the tag's two later stages, positive and
+  // negative gain sums, cost, scale, scaled gain and cost, first ranking
+  // product, match winners, band product, G_T product, low part of the
+  // poorer test, headroom less the rail step, fit room, the running largest
+  // ask, poorer flags and the crossing members
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
-      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 82, 37, 49, 32,
-      16, 32, 32, 64, 67, 28, 30, 2, 72, 31, 1, FCODE_W, 28, 9, 34, 16, 32, 33, 36, 16, 20,
-      8, 4, 43, 28, 2 * PWR_W + 5, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
-      SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W
+      117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 27, 37, 49, 32,
+      16, 32, 32, 64, 67, 28, 30, 2, 73, 31, 1, FCODE_W, 28, 9 + VCODE_W, 34, 16, 32, 33, 36, 16, 20,
+      8, 7, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
+      SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
+      2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 33, 39, 35,
+      28, 24, 1 + NUM_CLUSTERS, NUM_CLUSTERS * (1 + FCODE_W), 16, 16, 16, 7, 34
   };
 
   // steps at the chosen level, new bases, new top, new entry, entry edges,
@@ -148,7 +159,7 @@ module lyr_climb_sva
       -1, 26
   };
   localparam int unsigned SLOT_W_LIST[SLOT_GROUPS] = '{
-      160, 132, 40, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
+      160, 116, 73, 112, 54, 97, 67, 50, 33, 67, 35, 33, 33, 67, 33, 68, 101,
       13 + 2 * FCODE_W + 1 + WORK_SUM_W + 1, 1, 18, 24 + 1, FCODE_W, 1,
       4 * (FCODE_W / 2 + 13) * 3 + 4 * (FCODE_W / 2 + 10), 2 * 22 + 19, 10, 1 + 2 * FCODE_W
   };
@@ -257,7 +268,8 @@ module lyr_climb_sva
     (!run_now && !run_q && !busy) |->
       !(meas_en[0] || meas_en[2] || meas_en[11] || (meas_en[5:4] != '0) ||
         (meas_en[13:12] != '0) || en_mul || en_state || grad_en[0] || en_codes || en_lfsr ||
-        (budget_en[34:6] != '0) || (pair_en[5:0] != '0)))
+        (budget_en[34:6] != '0) || (budget_en[BUDGET_GROUPS-1:47] != '0) ||
+        (pair_en[5:0] != '0)))
   else $error("climber datapath enable high while idle");
 
   a_idle_request_follows :
@@ -320,6 +332,16 @@ module lyr_climb_sva
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) last |-> (chosen <= 4'd8))
   else $error("budget level %0d out of range", chosen);
+
+  // λ moves only on a pair that updated some cluster's gradients
+  a_price_needs_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) price_valid |-> (kept != '0))
+  else $error("price strobe after a pair that kept no cluster");
+
+  // A refused crossing, for its λ test or its fit, asks no rail change
+  a_refused_asks_no_rail :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_up |-> (rail_ask == '0))
+  else $error("rail change asked for a crossing that was not taken");
 
   a_pair_open_active :
   assert property (@(posedge clk) disable iff (!rst_n) pair_open |-> pair_active)
@@ -461,9 +483,13 @@ bind lyr_climb lyr_climb_sva u_sva (
     .pairs(pairs_q),
     .ev_valid(ev_q.valid),
     .ev_code(ev_q.code),
-    .est_req(u_budget.est_req_q),
+    .est_req(u_budget.u_cross.u_target.est_req_q),
     .est_wait(u_budget.wait_q),
     .chosen(chosen),
+    .price_valid(price_valid_q),
+    .kept(kept),
+    .take_up(u_budget.take_up_q),
+    .rail_ask(u_budget.rail_ask),
     .phase_on(u_seq.phase_on),
     .grad_mul_en(grad_mul_en),
     .budget_mul_en(budget_mul_en),
@@ -479,13 +505,13 @@ bind lyr_climb lyr_climb_sva u_sva (
       en_request,
       en_codes,
       en_lfsr,
-      en_rail_code,
-      en_rail_off,
-      en_settle,
-      en_us_count,
-      en_skip,
-      en_commit_flag,
-      en_pair_open,
+      u_settle.en_rail_code,
+      u_settle.en_rail_off,
+      u_settle.en_settle,
+      u_settle.en_us_count,
+      u_settle.en_skip,
+      u_settle.en_commit_flag,
+      u_settle.en_pair_open,
       en_run
     }),
     .meas_en({
@@ -513,6 +539,28 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_grad.en_cap, u_grad.en_cap_flag, u_grad.u_step.en_state, u_grad.en_lambda, u_grad.en_limits
     }),
     .budget_en({
+      u_budget.u_cross.u_fit.en_limit,
+      u_budget.u_headroom.en_exponent,
+      u_budget.u_headroom.en_scale,
+      u_budget.u_headroom.en_cross_room,
+      u_budget.u_headroom.en_allowance,
+      u_budget.u_cross.u_target.en_over,
+      u_budget.u_cross.u_fit.en_high,
+      u_budget.en_ask_top,
+      u_budget.u_cross.u_fit.en_room_sum,
+      u_budget.u_cross.u_fit.en_spare,
+      u_budget.u_cross.u_fit.en_low,
+      u_budget.u_cross.u_fit.en_left,
+      u_budget.u_cross.u_fit.en_band,
+      u_budget.u_cross.u_fit.en_rank,
+      u_budget.u_cross.u_fit.en_rank_first,
+      u_budget.u_cross.en_scale,
+      u_budget.u_cross.en_norm,
+      u_budget.u_cross.en_cost,
+      u_budget.u_cross.en_gain_neg,
+      u_budget.u_cross.en_gain_pos,
+      u_budget.u_cross.en_tag,
+      u_budget.u_cross.en_operand,
       u_budget.u_headroom.en_current_present,
       u_budget.u_headroom.en_current_pair,
       u_budget.u_headroom.en_current_term,
@@ -523,7 +571,7 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.en_price,
       u_budget.u_level.en_full_sum,
       u_budget.u_level.en_level_select,
-      u_budget.en_gain_sign,
+      u_budget.u_cross.en_decode,
       u_budget.u_level.en_decode,
       u_budget.u_delta.en_spread_delta,
       u_budget.u_delta.en_spread,
@@ -537,10 +585,10 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_level.en_level_top,
       u_budget.u_level.en_any_rise,
       u_budget.u_level.en_level_target,
-      u_budget.en_clamp,
-      u_budget.en_decide,
-      u_budget.en_compare,
-      u_budget.en_gain_sum,
+      u_budget.u_cross.en_clamp,
+      u_budget.u_cross.en_decide,
+      u_budget.u_cross.en_compare,
+      u_budget.u_cross.en_gain,
       u_budget.u_headroom.en_head,
       u_budget.u_headroom.en_weight,
       u_budget.u_headroom.en_latest,
@@ -549,11 +597,11 @@ bind lyr_climb lyr_climb_sva u_sva (
       u_budget.u_headroom.en_mean,
       u_budget.u_headroom.en_diff,
       u_budget.u_headroom.en_rail,
-      u_budget.en_members,
-      u_budget.en_est,
-      u_budget.en_cand,
-      u_budget.en_top0,
-      u_budget.en_target0,
+      u_budget.u_cross.u_target.en_members,
+      u_budget.u_cross.u_target.en_est,
+      u_budget.u_cross.u_target.en_cand,
+      u_budget.u_cross.u_target.en_top0,
+      u_budget.u_cross.u_target.en_target0,
       u_budget.en_post,
       u_budget.en_wait,
       u_budget.en_prep,

@@ -92,7 +92,6 @@ module tb_climb;
   int          oc_code;
   int          lambda_value;
   int          headroom_value;
-  int          i_headroom_value;
   int          voltage_value;
   int          current_value;
   bit          stale_value;
@@ -225,7 +224,6 @@ module tb_climb;
     limit_bus.ceil_active <= (ceiling_value != 255);
     limit_bus.lambda     <= lambda_t'(lambda_value);
     limit_bus.headroom   <= headroom_t'(headroom_value);
-    limit_bus.i_headroom <= (SAMPLE_W+1)'(i_headroom_value);
     telem_bus.oc_active  <= oc_value;
     telem_bus.oc_ceiling <= fcode_t'(oc_code);
     telem_bus.v_med[RAIL_COMPUTE] <= sample_t'(voltage_value);
@@ -469,7 +467,6 @@ module tb_climb;
     inputs.limit_ceiling = int'(limit_bus.ceiling);
     inputs.ceil_active   = limit_bus.ceil_active;
     inputs.headroom      = int'($signed(limit_bus.headroom));
-    inputs.i_headroom    = int'($signed(limit_bus.i_headroom));
     inputs.oc_active     = telem_bus.oc_active;
     inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
     inputs.lambda        = int'(limit_bus.lambda);
@@ -477,6 +474,8 @@ module tb_climb;
     inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
     inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
     inputs.ilimit        = int'(cfg_bus.limit_cfg.ilimit);
+    inputs.iguard        = int'(cfg_bus.limit_cfg.iguard);
+    inputs.vmap_slope    = int'(cfg_bus.proxy_cfg.vmap_slope);
     inputs.gain          = int'(cfg_bus.telem_cfg.gain[RAIL_COMPUTE]);
   endfunction
 
@@ -497,8 +496,9 @@ module tb_climb;
     compare("budget cut", climb_bus.budget_cut, model.budget_cut);
     compare("running", climb_bus.running, model.running);
     compare("price valid", climb_bus.price_valid, model.price_valid);
-    if (model.price_valid) begin
+    if (model.price_formed) begin
       compare("asks", climb_bus.asks, model.asks);
+      compare("largest ask", climb_bus.ask_max, model.ask_max);
       compare("headroom to λ", $signed(climb_bus.room), model.room);
     end
     compare("estimate request", proxy_bus.est_req, model.est_req);
@@ -563,6 +563,11 @@ module tb_climb;
                    record.estimates, record.est_rail[0], record.est_rail[1], record.crossed,
                    record.parked, record.level, record.headroom, record.cost, record.half_delta,
                    record.rail_out);
+          if (record.fit_tested) begin
+            $display("  fit best %0d poorer %02h smallest %0d freed %0d fits %0b room at the target %0d",
+                     record.best_member, record.poorer, record.smallest_cost, record.freed,
+                     record.fits, record.target_room);
+          end
           for (int c = 0; c < NUM_CLUSTERS; c++) begin
             $display("  cluster %0d base %0d>%0d dir %0d/%0d k %0d gt %0d gp %0d t %0d/%0d",
                      c, record.base_before[c], record.base_after[c], record.dir_filt[c],
@@ -1282,7 +1287,6 @@ module tb_climb;
             default: lambda_value = $urandom_range(65535);
           endcase
           headroom_value   = int'($urandom_range(4000)) - 1000;
-          i_headroom_value = int'($urandom_range(400)) - 100;
         end
         1: ceiling_value = $urandom_range(3) == 0 ? 255 : 64 + $urandom_range(190);
         2: therm_value[$urandom_range(7)] = $urandom_range(1) ? 255 : 64 + $urandom_range(190);
@@ -1400,6 +1404,96 @@ module tb_climb;
     if (model.last_record.cost != 0) error("a step went up with the current over ILIMIT");
   endtask
 
+  // The fit of a crossing up. Clusters 0 to 3 climb cheaply and cross, and
+  // clusters 4 to 7 are poorer, so the fit turns on the headroom plus what the
+  // poorer clusters could free. The limit moves about the present power, and
+  // members change between free, priced and losing gains so that the best
+  // member is taken from each rank class.
+  task automatic test_cross_fit();
+    cfg_climb_t climb;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 12;
+    wait_pairs(2);
+    ceiling_value = 255;
+    for (int n = 0; n < 40; n++) begin
+      case ($urandom_range(5))
+        0: set_limits(limit_near(int'($urandom_range(1200)) - 200), 100);
+        1: set_limits(limit_near(-int'($urandom_range(600, 3000))), 50);
+        2: begin
+          int c;
+          c = $urandom_range(3);
+          set_cluster(c, ($urandom_range(1) == 0) ? 10 : 1, ($urandom_range(1) == 0) ? 1_000_000 : 300,
+                      ($urandom_range(2) == 0) ? 0 : 6 + c);
+        end
+        3: lambda_value = $urandom_range(60);
+        4: begin
+          climb           = cfg_bus.climb_cfg;
+          climb.dead_band = 16'($urandom_range(40));
+          commit(climb, cfg_bus.arb_cfg);
+        end
+        default: ceiling_value = ($urandom_range(2) == 0) ? 64 + $urandom_range(60) : 255;
+      endcase
+      wait_pairs(2 + $urandom_range(2));
+    end
+    note($sformatf("fit: %0d refused, %0d fitting only with the freed power, %0d poorer counted, best by class %0d/%0d/%0d",
+                   model.fit_refusals, model.fits_by_freed, model.poorer_counted,
+                   model.best_class_hits[0], model.best_class_hits[1], model.best_class_hits[2]));
+    expect_count("crossings refused for want of a fit", model.fit_refusals, 1);
+    expect_count("crossings that fit only with the freed power", model.fits_by_freed, 1);
+    expect_count("poorer clusters counted", model.poorer_counted, 1);
+    expect_count("best members with a priced gain", model.best_class_hits[1], 1);
+  endtask
+
+  // Crossings up under the current limit. The current sits near ILIMIT less
+  // a random IGUARD, and poorer clusters let the crossings fit, so the room
+  // at the target voltage passes some crossings and refuses others. The
+  // voltage map's slope, the telemetry's staleness and the size of the
+  // predicted rail change vary between pairs.
+  task automatic test_cross_current();
+    cfg_limit_t limit;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = 12;
+    wait_pairs(2);
+    ceiling_value = 255;
+    stale_value   = 1'b0;
+    for (int n = 0; n < 30; n++) begin
+      case ($urandom_range(5))
+        0: begin
+          limit        = cfg_bus.limit_cfg;
+          limit.ilimit = sample_t'(2000 + $urandom_range(1500));
+          limit.iguard = sample_t'(($urandom_range(3) == 0) ? 0 : $urandom_range(600));
+          staged_limit = limit;
+          commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
+        end
+        1: cfg_bus.proxy_cfg.vmap_slope = 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
+        2: stale_value = ($urandom_range(4) == 0);
+        3: voltage_value = 1500 + $urandom_range(1500);
+        4: est_stretch = ($urandom_range(3) == 0) ? 1 : $urandom_range(2, 40);
+        default: ceiling_value = ($urandom_range(2) == 0) ? 64 + $urandom_range(60) : 255;
+      endcase
+      current_value = int'(cfg_bus.limit_cfg.ilimit) - int'(cfg_bus.limit_cfg.iguard) -
+                      $urandom_range(40) + 10;
+      if (current_value < 0) current_value = 0;
+      wait_pairs(2 + $urandom_range(1));
+    end
+    stale_value = 1'b1;
+    est_stretch = 1;
+    note($sformatf("current check: %0d crossings checked, %0d refused", model.current_checks,
+                   model.current_refusals));
+    expect_count("crossings checked against the current limit", model.current_checks, 2);
+    expect_count("crossings refused by the current limit", model.current_refusals, 1);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1423,6 +1517,8 @@ module tb_climb;
       "climb_unit_guard_commit":   test_guard_commit();
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
       "climb_unit_current_term":   test_current_term();
+      "climb_unit_cross_fit":      test_cross_fit();
+      "climb_unit_cross_current":  test_cross_current();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1445,6 +1541,8 @@ module tb_climb;
                    model.absent_estimates));
     note($sformatf("%0d pairs left out for the rail, %0d for unequal sample counts", model.rail_outs,
                    model.sample_outs));
+    note($sformatf("%0d crossings up refused for want of a fit, %0d pairs with no kept cluster",
+                   model.fit_refusals, model.silent_pairs));
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1489,7 +1587,6 @@ module tb_climb;
     oc_code        = 255;
     lambda_value   = 0;
     headroom_value = 1000;
-    i_headroom_value = 100;
     voltage_value  = 2400;
     current_value  = 1500;
     stale_value    = 1'b1;
@@ -1511,6 +1608,8 @@ module tb_climb;
     cfg_bus.limit_cfg   = default_limit();
     cfg_bus.telem_cfg   = '0;
     cfg_bus.telem_cfg.gain = {NUM_RAILS{16'h4000}};
+    cfg_bus.proxy_cfg   = '0;
+    cfg_bus.proxy_cfg.vmap_slope = 16'h0100;
     staged_limit        = default_limit();
     dvfs_bus.fcode_ack  = {NUM_CLUSTERS{fcode_t'(UNIT_SAFE_FCODE)}};
     dvfs_bus.clk_busy   = '0;
