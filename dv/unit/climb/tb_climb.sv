@@ -712,13 +712,13 @@ module tb_climb;
       table_value[i].vcode = VCODE_W'(40 + 6 * i);
       table_value[i].fcode = FCODE_W'(wide ? wide_codes[(i < 4) ? i : 3] : 64 + 6 * i);
     end
-    cfg_bus.vf[RAIL_COMPUTE] = table_value;
-    cfg_bus.vf[RAIL_UNCORE]  = table_value;
+    cfg_bus.vf[RAIL_COMPUTE] <= table_value;
+    cfg_bus.vf[RAIL_UNCORE]  <= table_value;
   endtask
 
   task automatic start(input mode_e mode);
     load_table(1'b0);
-    cfg_bus.enable           = 1'b1;
+    cfg_bus.enable           <= 1'b1;
     running_value            = 1'b1;
     check_on                 = 1'b1;
     commit(default_climb(), default_arb(mode));
@@ -847,6 +847,7 @@ module tb_climb;
   // Gradients past 16 bits, work counters that wrap within a half
   task automatic test_saturate();
     cfg_climb_t climb;
+    @(negedge clk);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       set_cluster(c, 60 + 8 * c, 1_000_000, 400);
       work_count[c] = 32'hFFFF_0000 - 32'(c * 4000);
@@ -1000,10 +1001,10 @@ module tb_climb;
     // Climbs from low codes toward limits at random distances, so that the
     // first cut of each climb falls at different levels. Four wide entries
     // keep the steps inside one entry, so no crossing bounds the level.
-    cfg_bus.enable = 1'b0;
+    cfg_bus.enable <= 1'b0;
     wait_cycles(20);
     load_table(1'b1);
-    cfg_bus.enable = 1'b1;
+    cfg_bus.enable <= 1'b1;
     climb          = cfg_bus.climb_cfg;
     climb.delta    = 4'd3;
     commit(climb, cfg_bus.arb_cfg);
@@ -1263,6 +1264,7 @@ module tb_climb;
     cfg_climb_t climb;
     cfg_arb_t   arb;
     int         steps;
+    @(negedge clk);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), 4 + $urandom_range(30));
       work_count[c] = $urandom;
@@ -1317,9 +1319,9 @@ module tb_climb;
         end
         7: begin
           wait_cycles($urandom_range(3000));
-          cfg_bus.enable = 1'b0;
+          cfg_bus.enable <= 1'b0;
           wait_cycles($urandom_range(300));
-          cfg_bus.enable = 1'b1;
+          cfg_bus.enable <= 1'b1;
         end
         8: begin
           wait_epoch_kind(1'b0);
@@ -1475,7 +1477,7 @@ module tb_climb;
           staged_limit = limit;
           commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
         end
-        1: cfg_bus.proxy_cfg.vmap_slope = 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
+        1: cfg_bus.proxy_cfg.vmap_slope <= 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
         2: stale_value = ($urandom_range(4) == 0);
         3: voltage_value = 1500 + $urandom_range(1500);
         4: est_stretch = ($urandom_range(3) == 0) ? 1 : $urandom_range(2, 40);
