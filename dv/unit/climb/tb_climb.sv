@@ -981,13 +981,19 @@ module tb_climb;
   endtask
 
   // Limits close above the present power: step-ups halved by the budget,
-  // and crossings that the rule takes but the budget does not
+  // and crossings that the rule takes but the budget does not. Clusters 0 to
+  // 3 climb cheaply and clusters 4 to 7 are poorer, so a crossing fits on the
+  // power the poorer clusters could free while the headroom left after each
+  // level stays below a stretched rail change.
   task automatic test_budget_refuse();
     cfg_climb_t climb;
-    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
     ceiling_value = 90;
     start(MODE_CLIMB);
-    lambda_value = 20;
+    lambda_value = 12;
     set_limits(9000, 600);
     wait_pairs(2);
     ceiling_value = 255;
@@ -997,6 +1003,14 @@ module tb_climb;
     uncore_power = 300;
     set_limits(11000, 300);
     wait_pairs(10);
+
+    // Rail changes stretched past the headroom
+    for (int n = 0; n < 16; n++) begin
+      est_stretch = $urandom_range(4, 30);
+      set_limits(limit_near(int'($urandom_range(900)) - 100), 100);
+      wait_pairs(2 + $urandom_range(1));
+    end
+    est_stretch = 1;
 
     // Climbs from low codes toward limits at random distances, so that the
     // first cut of each climb falls at different levels. Four wide entries
