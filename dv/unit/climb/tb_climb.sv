@@ -712,13 +712,13 @@ module tb_climb;
       table_value[i].vcode = VCODE_W'(40 + 6 * i);
       table_value[i].fcode = FCODE_W'(wide ? wide_codes[(i < 4) ? i : 3] : 64 + 6 * i);
     end
-    cfg_bus.vf[RAIL_COMPUTE] = table_value;
-    cfg_bus.vf[RAIL_UNCORE]  = table_value;
+    cfg_bus.vf[RAIL_COMPUTE] <= table_value;
+    cfg_bus.vf[RAIL_UNCORE]  <= table_value;
   endtask
 
   task automatic start(input mode_e mode);
     load_table(1'b0);
-    cfg_bus.enable           = 1'b1;
+    cfg_bus.enable           <= 1'b1;
     running_value            = 1'b1;
     check_on                 = 1'b1;
     commit(default_climb(), default_arb(mode));
@@ -847,6 +847,7 @@ module tb_climb;
   // Gradients past 16 bits, work counters that wrap within a half
   task automatic test_saturate();
     cfg_climb_t climb;
+    @(negedge clk);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       set_cluster(c, 60 + 8 * c, 1_000_000, 400);
       work_count[c] = 32'hFFFF_0000 - 32'(c * 4000);
@@ -980,13 +981,19 @@ module tb_climb;
   endtask
 
   // Limits close above the present power: step-ups halved by the budget,
-  // and crossings that the rule takes but the budget does not
+  // and crossings that the rule takes but the budget does not. Clusters 0 to
+  // 3 climb cheaply and clusters 4 to 7 are poorer, so a crossing fits on the
+  // power the poorer clusters could free while the headroom left after each
+  // level stays below a stretched rail change.
   task automatic test_budget_refuse();
     cfg_climb_t climb;
-    for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
     ceiling_value = 90;
     start(MODE_CLIMB);
-    lambda_value = 20;
+    lambda_value = 12;
     set_limits(9000, 600);
     wait_pairs(2);
     ceiling_value = 255;
@@ -997,13 +1004,21 @@ module tb_climb;
     set_limits(11000, 300);
     wait_pairs(10);
 
+    // Rail changes stretched past the headroom
+    for (int n = 0; n < 16; n++) begin
+      est_stretch = $urandom_range(4, 30);
+      set_limits(limit_near(int'($urandom_range(900)) - 100), 100);
+      wait_pairs(2 + $urandom_range(1));
+    end
+    est_stretch = 1;
+
     // Climbs from low codes toward limits at random distances, so that the
     // first cut of each climb falls at different levels. Four wide entries
     // keep the steps inside one entry, so no crossing bounds the level.
-    cfg_bus.enable = 1'b0;
+    cfg_bus.enable <= 1'b0;
     wait_cycles(20);
     load_table(1'b1);
-    cfg_bus.enable = 1'b1;
+    cfg_bus.enable <= 1'b1;
     climb          = cfg_bus.climb_cfg;
     climb.delta    = 4'd3;
     commit(climb, cfg_bus.arb_cfg);
@@ -1263,6 +1278,7 @@ module tb_climb;
     cfg_climb_t climb;
     cfg_arb_t   arb;
     int         steps;
+    @(negedge clk);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       set_cluster(c, 2 + $urandom_range(8), 300 + $urandom_range(2500), 4 + $urandom_range(30));
       work_count[c] = $urandom;
@@ -1317,9 +1333,9 @@ module tb_climb;
         end
         7: begin
           wait_cycles($urandom_range(3000));
-          cfg_bus.enable = 1'b0;
+          cfg_bus.enable <= 1'b0;
           wait_cycles($urandom_range(300));
-          cfg_bus.enable = 1'b1;
+          cfg_bus.enable <= 1'b1;
         end
         8: begin
           wait_epoch_kind(1'b0);
@@ -1475,7 +1491,7 @@ module tb_climb;
           staged_limit = limit;
           commit(cfg_bus.climb_cfg, cfg_bus.arb_cfg);
         end
-        1: cfg_bus.proxy_cfg.vmap_slope = 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
+        1: cfg_bus.proxy_cfg.vmap_slope <= 16'(($urandom_range(3) == 0) ? 'h100 : $urandom_range(40, 900));
         2: stale_value = ($urandom_range(4) == 0);
         3: voltage_value = 1500 + $urandom_range(1500);
         4: est_stretch = ($urandom_range(3) == 0) ? 1 : $urandom_range(2, 40);
