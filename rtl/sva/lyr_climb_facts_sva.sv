@@ -5,7 +5,8 @@
 module lyr_climb_facts_sva
   import lyr_pkg::*;
 #(
-    parameter int unsigned SLOT_W = 8
+    parameter int unsigned SLOT_W   = 8,
+    parameter int unsigned SLOT_NEW = 200
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -29,9 +30,8 @@ module lyr_climb_facts_sva
 );
 
   // verilog_format: off
-  localparam logic [SLOT_W-1:0] SLOT_BASE  = SLOT_W'(153);
-  localparam logic [SLOT_W-1:0] SLOT_CODES = SLOT_W'(157);
-  localparam logic [SLOT_W-1:0] SLOT_LAST  = SLOT_W'(160);
+  localparam logic [SLOT_W-1:0] SLOT_BASE  = SLOT_W'(SLOT_NEW + 1);
+  localparam logic [SLOT_W-1:0] SLOT_CODES = SLOT_W'(SLOT_NEW + 5);
   // verilog_format: on
 
   // ==========================================================================
@@ -75,7 +75,7 @@ module lyr_climb_facts_sva
   end
 
   assign reads = post_on || check_q;
-  assign hold  = check_q || (post_on && (slot > SLOT_BASE) && (slot <= SLOT_LAST));
+  assign hold  = check_q || (post_on && (slot > SLOT_BASE));
 
   // ==========================================================================
   // Register file rules the climber relies on
@@ -134,7 +134,10 @@ module lyr_climb_facts_sva
 
 endmodule
 
-bind lyr_climb lyr_climb_facts_sva u_facts_sva (
+bind lyr_climb lyr_climb_facts_sva #(
+    .SLOT_W  (SLOT_W),
+    .SLOT_NEW(SLOT_NEW)
+) u_facts_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .enable   (cfg.enable),
