@@ -15,6 +15,7 @@ lyr_dvfs_if.sv
 lyr_event_if.sv
 lyr_stat_if.sv
 lyr_climb_pkg.sv
+lyr_climb_settle.sv
 lyr_climb_meas.sv
 lyr_climb_seq.sv
 lyr_climb_step.sv
@@ -24,6 +25,9 @@ lyr_climb_level.sv
 lyr_climb_tick.sv
 lyr_climb_headroom.sv
 lyr_climb_delta.sv
+lyr_climb_target.sv
+lyr_climb_fit.sv
+lyr_climb_cross.sv
 lyr_climb_budget.sv
 lyr_climb_pair_abstract.sv
 lyr_climb_status.sv

@@ -40,6 +40,7 @@ prep -top lyr_climb_formal
 ../rtl/lyr_event_if.sv
 ../rtl/lyr_stat_if.sv
 ../rtl/lyr_climb_pkg.sv
+../rtl/lyr_climb_settle.sv
 ../rtl/lyr_climb_meas.sv
 ../rtl/lyr_climb_seq.sv
 ../rtl/lyr_climb_step.sv
@@ -49,6 +50,9 @@ prep -top lyr_climb_formal
 ../rtl/lyr_climb_tick.sv
 ../rtl/lyr_climb_headroom.sv
 ../rtl/lyr_climb_delta.sv
+../rtl/lyr_climb_target.sv
+../rtl/lyr_climb_fit.sv
+../rtl/lyr_climb_cross.sv
 ../rtl/lyr_climb_budget.sv
 ../rtl/lyr_climb_status.sv
 ../rtl/lyr_climb.sv

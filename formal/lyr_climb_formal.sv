@@ -16,6 +16,7 @@ module lyr_climb_formal
     input cfg_arb_t                  arb_cfg,
     input cfg_limit_t                limit_cfg,
     input cfg_telem_t                telem_cfg,
+    input cfg_proxy_t                proxy_cfg,
     input vf_table_t [NUM_RAILS-1:0] vf,
 
     // Ticks
@@ -29,7 +30,6 @@ module lyr_climb_formal
     input fcode_t                                   limit_ceiling,
     input logic                                     ceil_active,
     input headroom_t                                headroom,
-    input logic signed [SAMPLE_W:0]                 i_headroom,
     input lambda_t                                  lambda,
     input logic                                     lambda_valid,
     input pwr_t                                     total_pwr,
@@ -68,8 +68,8 @@ module lyr_climb_formal
 
   // verilog_format: off
   localparam int unsigned      SLOT_W    = 8;
-  localparam logic [SLOT_W-1:0] SLOT_BASE = SLOT_W'(153);
-  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(160);
+  localparam logic [SLOT_W-1:0] SLOT_BASE = SLOT_W'(201);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(208);
   localparam logic [8:0]        SEQ_LAST  = 9'd386;
   // verilog_format: on
 
@@ -152,6 +152,7 @@ module lyr_climb_formal
   assign cfg_bus.arb_cfg          = arb_cfg;
   assign cfg_bus.limit_cfg        = limit_cfg;
   assign cfg_bus.telem_cfg        = telem_cfg;
+  assign cfg_bus.proxy_cfg        = proxy_cfg;
   assign cfg_bus.vf               = vf;
   assign tick_bus.us_tick         = us_tick;
   assign tick_bus.epoch_tick      = epoch_tick;
@@ -160,7 +161,6 @@ module lyr_climb_formal
   assign limit_bus.ceiling        = limit_ceiling;
   assign limit_bus.ceil_active    = ceil_active;
   assign limit_bus.headroom       = headroom;
-  assign limit_bus.i_headroom     = i_headroom;
   assign limit_bus.lambda         = lambda;
   assign limit_bus.lambda_valid   = lambda_valid;
   assign limit_bus.total_pwr      = total_pwr;

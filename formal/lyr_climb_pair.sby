@@ -16,8 +16,8 @@ pair_entry: depth 2
 pair_state: mode prove
 pair_state: depth 2
 pair_start: mode cover
-pair_start: depth 166
-pair_start: skip 160
+pair_start: depth 214
+pair_start: skip 208
 
 [engines]
 pair_in_entry: smtbmc bitwuzla

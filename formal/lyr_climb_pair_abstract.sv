@@ -9,7 +9,7 @@ module lyr_climb_pair
     parameter int unsigned SLOT_W = 8,
     parameter int unsigned SUM_W = 28,
     parameter int unsigned HEAD_W = 34,
-    parameter int unsigned SLOT_NEW = 152
+    parameter int unsigned SLOT_NEW = 200
 ) (
     input logic clk,
     input logic rst_n,
@@ -73,7 +73,7 @@ module lyr_climb_pair
   // Facts of lyr_climb_pair
   // ==========================================================================
   // The base codes and the entry change only at the edge after a pair start,
-  // a start or an abort, and the next codes only at the edge after slot 157,
+  // a start or an abort, and the next codes only at the edge after slot 205,
   // as pair_state proves. In the cycle after a pair start every code lies in
   // the entry, as pair_in_entry and pair_entry prove, with F_LO at entry 0.
   // Only the request proof takes these facts. The facts that the pair proofs

@@ -9,7 +9,7 @@ module lyr_climb_pair_formal
     parameter int unsigned SLOT_W   = 8,
     parameter int unsigned SUM_W    = 28,
     parameter int unsigned HEAD_W   = 34,
-    parameter int unsigned SLOT_NEW = 152
+    parameter int unsigned SLOT_NEW = 200
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,7 +41,7 @@ module lyr_climb_pair_formal
     input fcode_t    [NUM_CLUSTERS-1:0] grant
 );
 
-  localparam int unsigned SLOT_LAST = 160;
+  localparam int unsigned SLOT_LAST = 208;
 
   typedef logic [FCODE_W:0] wide_t;
 
@@ -61,7 +61,7 @@ module lyr_climb_pair_formal
   // ==========================================================================
   // Schedule of the pair-end computation
   // ==========================================================================
-  // Slots 1 to 160 follow the estimates, and the pair starts in slot 160. An
+  // Slots 1 to 208 follow the estimates, and the pair starts in slot 208. An
   // abort ends the slots, and a new count starts only once they have ended.
   logic              post_q;
   logic [SLOT_W-1:0] count_q;
@@ -149,7 +149,7 @@ module lyr_climb_pair_formal
 
   // The limits are taken in the cycle after the pair tick and the tables
   // change only while the controller is disabled, so every value that the
-  // new bases, the entry and the codes read holds from slot 153 to the cycle
+  // new bases, the entry and the codes read holds from slot 201 to the cycle
   // after the pair start.
   fcode_t [VF_ENTRIES-1:0] fcode_q;
   logic   [VF_ENTRIES-1:0] usable_q;
