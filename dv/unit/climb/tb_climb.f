@@ -14,6 +14,7 @@ rtl/sva/lyr_climb_cross_sva.sv
 rtl/sva/lyr_climb_pair_sva.sv
 rtl/sva/lyr_climb_request_sva.sv
 rtl/sva/lyr_climb_headroom_sva.sv
+rtl/sva/lyr_climb_facts_sva.sv
 dv/tb/lyr_regmap_pkg.sv
 dv/model/lyr_model_pkg.sv
 dv/unit/climb/tb_climb.sv
