@@ -952,6 +952,14 @@ order:
 4. ``λ ← min(max(λ + u, LAMBDA_MIN), LAMBDA_MAX)``. LAMBDA_MAX wins if the
    range is empty.
 
+The limiter also keeps a cut flag. The flag is set at the end of every cycle
+in which the limiter ceiling is active (section 9.4), and cleared at the end of
+every cycle that holds a price strobe and of every cycle in which λ is held. A
+clear wins over a set in the same cycle. A strobe finds the flag set when the
+flag is set in cycle *S* or the ceiling is active in cycle *S*. Such a strobe
+with e < 0 skips steps 1 to 3 and takes u = 0 in step 4, so the sign history
+is left unchanged. With e ≥ 0 the flag has no effect.
+
 The move uses the updated shift, so a sign change halves the very move that
 shows it. The settings (LAMBDA_SHIFT, LAMBDA_SPAN, LAMBDA_MOVE, LAMBDA_MIN and
 LAMBDA_MAX) are those active in cycle *S*. The limiter takes *e*, *M* and the
@@ -988,6 +996,12 @@ held. The bound keeps one pair from carrying λ past every cluster's ratio when
 the unhalved asks of grown steps meet the cap, or when a cap raise leaves a
 large unused headroom. A pair that leaves every cluster out raises no strobe
 (section 14.7.5), so λ and the history are unchanged by it.
+
+λ never falls at a strobe after a ceiling cut. The ceiling pulls the bases
+down, so the headroom of that pair measures the cut and not the climber's own
+choice, and a fall by it would take λ below the ratio of the clusters that the
+cap must hold back. A cap cut still raises λ at once, because a positive error
+is not affected.
 
 No window value enters λ, because a window lags the power after a cap step
 and would hold λ up long after the ceiling had met the new cap.
@@ -3129,6 +3143,8 @@ Commit at epoch tick *E* with a price strobe in      A strobe in cycle *S* ≤ *
 the limiter (*S* from *E* − 2 to *E* + 1)            settings and history, and the history is cleared
                                                      at the end of *E* + 1. A strobe in *E* + 1 uses
                                                      the new settings and a clear history.
+Limiter ceiling active in the cycle *S* of a price   Counts for that strobe. The cut flag clears at the
+strobe                                               end of *S*. A commit leaves the flag unchanged.
 Disable, safe point or reset during the              Abandoned. Clusters already written keep their
 computation                                          values. No count, interrupt or event.
 Proxy valid in the cycle of the settle point         Not in the window.
