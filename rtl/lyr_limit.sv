@@ -299,6 +299,7 @@ module lyr_limit
       .climbing    (climb.running),
       .commit      (cfg.commit),
       .price_valid (climb.price_valid),
+      .ceil_active (ceil_active),
       .asks        (climb.asks),
       .ask_max     (climb.ask_max),
       .room        (climb.room),

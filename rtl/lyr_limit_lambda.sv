@@ -12,6 +12,7 @@ module lyr_limit_lambda
     input logic                        climbing,
     input logic                        commit,
     input logic                        price_valid,
+    input logic                        ceil_active,
     input logic        [  PWR_W+1:0]   asks,
     input logic        [  PWR_W+1:0]   ask_max,
     input logic signed [  PWR_W+2:0]   room,
@@ -39,6 +40,7 @@ module lyr_limit_lambda
   // Strobe, move and load, each dropped by a hold
   logic                       hold;
   logic                       en_lambda_pipe;
+  logic                       en_cut;
   logic        [         1:0] lambda_stage_q;
   logic                       en_term;
   logic                       en_move;
@@ -52,6 +54,10 @@ module lyr_limit_lambda
   logic signed [  TERM_W-1:0] ask_max_wide;
   logic signed [  TERM_W-1:0] scaled_q;
   logic                       over_ask_q;
+  logic                       cut_q;
+  logic                       cut_taken_q;
+  logic                       cut_next;
+  logic                       keep_lambda;
   logic        [LSHIFT_W-1:0] lambda_span_q;
   lambda_t                    lambda_move_q;
   lambda_t                    lambda_low_q;
@@ -67,8 +73,9 @@ module lyr_limit_lambda
   assign history_clear   = hold || commit;
   assign en_term         = price_valid && !hold;
   assign en_move         = lambda_stage_q[0] && !hold;
-  assign en_history      = en_move || (history_clear && ((extra_q != '0) || sign_valid_q));
-  assign en_sign         = en_move && !commit;
+  assign en_history      = (en_move && !keep_lambda)
+                         || (history_clear && ((extra_q != '0) || sign_valid_q));
+  assign en_sign         = en_move && !commit && !keep_lambda;
   assign lambda_load     = lambda_stage_q[1] && !hold;
   assign en_lambda       = lambda_load || (hold && (lambda_q != lambda_min));
   assign en_lambda_valid = lambda_load || lambda_valid_q;
@@ -79,6 +86,22 @@ module lyr_limit_lambda
       lambda_stage_q <= '0;
     end else if (en_lambda_pipe) begin
       lambda_stage_q <= {en_move, en_term};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ceiling cut since the last strobe
+  // --------------------------------------------------------------------------
+  // A strobe reads the ceiling of its own cycle as well as the flag, and the
+  // flag then clears, so a cut is counted by exactly one strobe
+  assign cut_next = !(hold || price_valid) && (cut_q || ceil_active);
+  assign en_cut   = cut_next != cut_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (en_cut) begin
+      cut_q <= cut_next;
     end
   end
 
@@ -97,6 +120,7 @@ module lyr_limit_lambda
     if (!rst_n) begin
       scaled_q      <= '0;
       over_ask_q    <= 1'b0;
+      cut_taken_q   <= 1'b0;
       lambda_span_q <= '0;
       lambda_move_q <= '0;
       lambda_low_q  <= '0;
@@ -104,6 +128,7 @@ module lyr_limit_lambda
     end else if (en_term) begin
       scaled_q      <= error >>> lambda_shift;
       over_ask_q    <= (error > ask_max_wide) || (error < -ask_max_wide);
+      cut_taken_q   <= cut_q || ceil_active;
       lambda_span_q <= lambda_span;
       lambda_move_q <= lambda_move;
       lambda_low_q  <= (lambda_min > lambda_max) ? lambda_max : lambda_min;
@@ -122,9 +147,10 @@ module lyr_limit_lambda
   logic signed [  TERM_W-1:0] shifted;
   logic signed [  TERM_W-1:0] bounded;
 
-  assign error_neg = scaled_q[TERM_W-1];
-  assign sign_flip = sign_valid_q && (error_neg != sign_q);
-  assign sign_same = sign_valid_q && (error_neg == sign_q);
+  assign error_neg   = scaled_q[TERM_W-1];
+  assign keep_lambda = cut_taken_q && error_neg;
+  assign sign_flip   = sign_valid_q && (error_neg != sign_q);
+  assign sign_same   = sign_valid_q && (error_neg == sign_q);
 
   always_comb begin
     if (over_ask_q) begin
@@ -144,8 +170,12 @@ module lyr_limit_lambda
   assign shifted   = scaled_q >>> extra_next;
   assign move_wide = $signed({{(TERM_W - LAMBDA_W) {1'b0}}, lambda_move_q});
 
+  // After a ceiling cut the headroom measures the cut, so λ may rise but not
+  // fall
   always_comb begin
-    if ((lambda_move_q != '0) && (shifted > move_wide)) begin
+    if (keep_lambda) begin
+      bounded = '0;
+    end else if ((lambda_move_q != '0) && (shifted > move_wide)) begin
       bounded = move_wide;
     end else if ((lambda_move_q != '0) && (shifted < -move_wide)) begin
       bounded = -move_wide;

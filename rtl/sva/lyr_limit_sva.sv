@@ -67,6 +67,7 @@ module lyr_limit_sva
     input logic                 en_ceiling,
     input logic                 en_event,
     input logic                 en_lambda_pipe,
+    input logic                 en_cut,
     input logic                 en_term,
     input logic                 en_move,
     input logic                 en_history,
@@ -81,7 +82,7 @@ module lyr_limit_sva
   // The widths below add up to every flop of lyr_limit and its submodules.
   // Synthesis compares its flop count with GROUP_TOTAL, so a register added
   // to the unit must be added here too.
-  localparam int unsigned NUM_GROUPS = 28;
+  localparam int unsigned NUM_GROUPS = 29;
   localparam int unsigned NUM_CHAN_STEPS = NUM_WINDOWS + 1;
 
   // verilog_format: off
@@ -106,7 +107,8 @@ module lyr_limit_sva
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
-  localparam int unsigned W_TERM         = (PWR_W + 4) + 1 + 4 + 3 * LAMBDA_W;
+  localparam int unsigned W_CUT          = 1;
+  localparam int unsigned W_TERM         = (PWR_W + 4) + 1 + 1 + 4 + 3 * LAMBDA_W;
   localparam int unsigned W_MOVE         = PWR_W + 4;
   localparam int unsigned W_HISTORY      = 4 + 1;
   localparam int unsigned W_SIGN         = 1;
@@ -137,6 +139,7 @@ module lyr_limit_sva
       W_CEILING,
       W_EVENT,
       W_LAMBDA_PIPE,
+      W_CUT,
       W_TERM,
       W_MOVE,
       W_HISTORY,
@@ -164,6 +167,7 @@ module lyr_limit_sva
     en_history,
     en_move,
     en_term,
+    en_cut,
     en_lambda_pipe,
     en_event,
     en_ceiling,
@@ -397,6 +401,47 @@ module lyr_limit_sva
   else $error("lambda fell from %0d to %0d with the asks over the headroom", lambda_at_strobe,
               lambda);
 
+  // Error of the strobe
+  logic signed [PWR_W+4:0] error_now;
+  logic signed [PWR_W+4:0] ask_max_now;
+  logic                    over_now;
+
+  assign error_now   = $signed({3'b000, asks}) - $signed({{2{room[PWR_W+2]}}, room});
+  assign ask_max_now = $signed({3'b000, ask_max});
+  assign over_now    = (error_now > ask_max_now) || (error_now < -ask_max_now);
+
+  // λ never falls at a strobe after a ceiling cut, unless the clamp pulls it
+  // down to LAMBDA_MAX, and that strobe leaves the sign history alone
+  logic cut_seen;
+  logic cut_now;
+  logic cut_at_strobe;
+
+  assign cut_now = cut_seen || ceil_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_seen      <= 1'b0;
+      cut_at_strobe <= 1'b0;
+    end else begin
+      cut_seen <= enable && climbing && !price_valid && cut_now;
+      if (price_valid) begin
+        cut_at_strobe <= cut_now;
+      end
+    end
+  end
+
+  a_lambda_kept_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lambda_valid && cut_at_strobe && (tick_min <= tick_max) && (lambda_at_strobe <= tick_max))
+    |-> (lambda >= lambda_at_strobe))
+  else $error("lambda fell from %0d to %0d after a ceiling cut", lambda_at_strobe, lambda);
+
+  a_history_kept_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (price_valid && cut_now && (error_now < 0)) ##1 !(hold || commit)
+    |=> ((extra == $past(extra)) && (sign_valid == $past(sign_valid))))
+  else $error("sign history changed by a strobe after a ceiling cut");
+
   // --------------------------------------------------------------------------
   // Adaptive shift and move bound
   // --------------------------------------------------------------------------
@@ -423,14 +468,6 @@ module lyr_limit_sva
   else $error("sign history kept across a commit");
 
   // An error beyond the largest single ask restarts at full rate
-  logic signed [PWR_W+4:0] error_now;
-  logic signed [PWR_W+4:0] ask_max_now;
-  logic                    over_now;
-
-  assign error_now   = $signed({3'b000, asks}) - $signed({{2{room[PWR_W+2]}}, room});
-  assign ask_max_now = $signed({3'b000, ask_max});
-  assign over_now    = (error_now > ask_max_now) || (error_now < -ask_max_now);
-
   a_full_rate_over_ask :
   assert property (@(posedge clk) disable iff (!rst_n)
     price_valid && over_now |=> ##1 (extra == '0))
@@ -561,6 +598,7 @@ bind lyr_limit lyr_limit_sva u_sva (
     .en_ceiling     (u_ceiling.en_ceiling),
     .en_event       (u_ceiling.en_event),
     .en_lambda_pipe (u_lambda.en_lambda_pipe),
+    .en_cut         (u_lambda.en_cut),
     .en_term        (u_lambda.en_term),
     .en_move        (u_lambda.en_move),
     .en_history     (u_lambda.en_history),
