@@ -176,8 +176,15 @@ class power_model;
   bit          history_clear_due;
   int          move_extra;
 
+  // Ceiling cut since the last strobe or held cycle
+  bit          cut_flag;
+  bit          ceiling_in_cycle;
+  bit          ceiling_next;
+  int          lambda_cut_holds;
+
   // Strobe taken in cycle S, and its move formed in S + 1
   bit          taken_valid;
+  bit          taken_cut;
   longint      taken_error;
   longint      taken_ask_max;
   int          taken_shift;
@@ -287,8 +294,13 @@ class power_model;
     lambda_strobes = 0;
     lambda_drops   = 0;
     taken_valid    = 1'b0;
+    taken_cut      = 1'b0;
     move_valid     = 1'b0;
     history_clear_due = 1'b0;
+    cut_flag       = 1'b0;
+    ceiling_in_cycle = 1'b0;
+    ceiling_next   = 1'b0;
+    lambda_cut_holds = 0;
     move_extra     = 0;
     clear_history();
     enabled        = 1'b0;
@@ -337,6 +349,10 @@ class power_model;
     int stale_limit;
     int prior_power;
     stale_limit = (cfg.stale_us == 0) ? 1 : cfg.stale_us;
+
+    // The limiter shows the model's ceiling state two cycles later
+    ceiling_in_cycle = ceiling_next;
+    ceiling_next     = ceil_active;
 
     // Ceiling of the last power valid, with the held codes of V + 13
     if (ceiling_wait > 0) begin
@@ -571,7 +587,14 @@ class power_model;
         lambda     = lambda_clamp(longint'(lambda) + move_value, move_low, move_high);
         move_valid = 1'b0;
       end
-      if (taken_valid) begin
+      if (taken_valid && taken_cut && taken_error < 0) begin
+        move_value    = 0;
+        move_low      = taken_low;
+        move_high     = taken_high;
+        move_valid    = 1'b1;
+        taken_valid   = 1'b0;
+        lambda_cut_holds++;
+      end else if (taken_valid) begin
         extra = next_extra_shift(taken_error, taken_ask_max, extra_shift, last_negative,
                                  sign_valid, taken_span);
         last_negative = (taken_error < 0);
@@ -593,9 +616,14 @@ class power_model;
         taken_bound   = cfg.lambda_move;
         taken_low     = cfg.lambda_min;
         taken_high    = cfg.lambda_max;
+        taken_cut     = cut_flag || ceiling_in_cycle;
         taken_valid   = 1'b1;
       end
     end
+
+    // A strobe or a held cycle clears the cut flag, and a clear wins
+    if (held || price_valid) cut_flag = 1'b0;
+    else if (ceiling_in_cycle) cut_flag = 1'b1;
 
     if (history_clear_due) begin
       clear_history();
