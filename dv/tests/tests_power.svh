@@ -1485,6 +1485,102 @@ task automatic test_lambda_price_strobe();
   pwr_finish_checks(300);
 endtask
 
+// λ at strobes after a ceiling cut. A limit at half the present power makes
+// the limiter ceiling active, and a fall in its first active cycle is held
+// though the cut flag is not yet set. A rise is taken at once, and a fall leaves λ
+// and the sign history as they were, so the rise after the held falls is a
+// repeat at the full rate. After the release the first strobe still finds
+// the cut flag, and the one after it falls with the history that the commit
+// cleared.
+task automatic pwr_strobe_expect_held(input string what, input int asks_value,
+                                      input int room_value, input int ask_max_value);
+  int old_lambda;
+  old_lambda = int'(u_dut.limit_bus.lambda);
+  pwr_price_strobe(asks_value, room_value, ask_max_value);
+  repeat (2) @(negedge clk);
+  if (int'(u_dut.limit_bus.lambda) != old_lambda) begin
+    error($sformatf("%s: lambda %0d after a strobe behind a ceiling cut, expected %0d", what,
+                    u_dut.limit_bus.lambda, old_lambda));
+  end
+  @(posedge clk);
+endtask
+
+task automatic pwr_wait_ceiling(input bit active, input int limit_us);
+  for (int k = 0; k < limit_us && pwr_model.ceil_active != active; k++) pwr_wait_us(1);
+  if (pwr_model.ceil_active != active) begin
+    error($sformatf("limiter ceiling not %0s within %0d us", active ? "active" : "released",
+                    limit_us));
+  end
+endtask
+
+task automatic test_lambda_cut_hold();
+  power_config settings;
+  power_config released;
+
+  pwr_setup("dv/tests/cases/pwr_steady.scn");
+  pwr_wait_us(200);
+
+  settings              = pwr_cfg.copy();
+  settings.lambda_shift = 3;
+  settings.lambda_span  = 3;
+  settings.lambda_move  = 0;
+  settings.lambda_min   = 'h0010;
+  settings.lambda_max   = 'h0800;
+  released              = settings.copy();
+  settings.limit[0]     = pwr_model.total_pwr / 2;
+  settings.guard[0]     = 0;
+  settings.ceil_floor   = PWR_FIXED_CODE;
+
+  force u_dut.climb_bus.running     = pwr_price_running;
+  force u_dut.climb_bus.price_valid = pwr_price_valid;
+  force u_dut.climb_bus.asks        = pwr_price_asks;
+  force u_dut.climb_bus.ask_max     = pwr_price_ask_max;
+  force u_dut.climb_bus.room        = pwr_price_room;
+  pwr_lambda_every_cycle = 1'b1;
+  pwr_price_run(1'b1);
+  wait_cycles(4);
+  pwr_commit(released);
+  wait_cycles(4);
+  pwr_strobe_expect("rise ahead of the cut", 2400, 0, 4000, 3, 0, released);
+
+  // First active cycle of the ceiling, seen in the model one cycle ahead
+  pwr_commit(settings);
+  for (int k = 0; k < 400 * CYCLES_PER_US && !pwr_model.ceil_active; k++) @(negedge clk);
+  if (!pwr_model.ceil_active) error("limiter ceiling not active within 400 us");
+  @(posedge clk);
+  pwr_strobe_expect_held("fall in the first cycle of the cut", 0, 800, 4000);
+
+  // Under the cut
+  pwr_strobe_expect("rise under the cut", 2400, 0, 4000, 3, 0, settings);
+  pwr_strobe_expect_held("fall under the cut", 0, 800, 4000);
+  wait_cycles(7);
+  pwr_strobe_expect_held("second fall under the cut", 0, 1600, 4000);
+  pwr_strobe_expect_held("fall past the largest ask", 0, 3000, 100);
+  pwr_strobe_expect("repeat rise under the cut", 800, 0, 4000, 3, 0, settings);
+
+  // Release, then one strobe that still finds the flag
+  pwr_commit(released);
+  pwr_wait_ceiling(1'b0, 3000);
+  wait_cycles(20);
+  pwr_strobe_expect_held("first fall after the release", 0, 800, 4000);
+  pwr_strobe_expect("second fall after the release", 0, 800, 4000, 3, 0, settings);
+  pwr_strobe_expect("rise after the release", 800, 0, 4000, 3, 1, settings);
+
+  pwr_price_run(1'b0);
+  wait_cycles(4);
+  pwr_wait_us(40);
+  pwr_lambda_every_cycle = 1'b0;
+  release u_dut.climb_bus.running;
+  release u_dut.climb_bus.price_valid;
+  release u_dut.climb_bus.asks;
+  release u_dut.climb_bus.ask_max;
+  release u_dut.climb_bus.room;
+  note($sformatf("lambda strobes %0d, held behind a cut %0d", pwr_model.lambda_strobes,
+                 pwr_model.lambda_cut_holds));
+  if (pwr_model.lambda_cut_holds < 4) error("fewer than four strobes held behind a cut");
+  pwr_finish_checks(300);
+endtask
+
 // Drives an overcurrent pin high from the middle of cycle 0 and reads one
 // register whose setup phase is in cycle setup_cycle. The registered alert,
 // the overcurrent ceiling flag and irq are sampled in cycles 0 to 4.
@@ -2103,6 +2199,7 @@ task automatic run_power_test(input string name, output bit found);
     "limit_overshoot_cleared_on_disable": test_limit_overshoot_cleared_on_disable();
     "lambda_idle_floor":               test_lambda_idle_floor();
     "lambda_price_strobe":             test_lambda_price_strobe();
+    "lambda_cut_hold":                 test_lambda_cut_hold();
     "oc_irq_timing":                 test_oc_irq_timing();
     "cycles_per_us_floor":           test_cycles_per_us_floor();
     "window_restart_on_commit":      test_window_restart_on_commit();
