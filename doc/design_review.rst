@@ -171,7 +171,11 @@ that covers the finding.
        steps down by its own verdict and λ prices the saving above the lost
        throughput. A step-up that the budget cuts, or a held crossing, does
        not double the step size.
-     - ``climb_r17_inside_entry``, ``climb_unit_cross_edge``.
+     - ``climb_r17_inside_entry`` (no rail command in the last 15 pairs and
+       99.43 %, but a known failure on λ's spread since R21: the crossing
+       that can never fit asks nothing, λ stays near its floor until the
+       power creeps over the budget level, and it then ramps from 0 to 142
+       in the last 15 pairs against a band of 62), ``climb_unit_cross_edge``.
    * - R18
      - The exchange scenario with the current limit binding and the power cap
        loose. The budget refused nothing on the current, λ sat at its floor,
@@ -209,16 +213,13 @@ that covers the finding.
        two poorer ones at code 60 with floor 40) keeps λ at its price and
        sends the poorer two to their floors for nothing.
      - Medium
-     - Not built. The rule as written (a taken crossing asks only while the
-       headroom and what the clusters with down verdicts could free cover its
-       smallest cost) was tried on the exchange scenario and lowered it to
-       94.7 % at two of three seeds. There every cluster, the poorer ones
-       included, sits parked at the entry top wanting up, so no cluster has a
-       down verdict, the crossing stops asking, and λ never rises past the
-       poorer clusters' ratio. Counting clusters in their dead band did not
-       help. The freeable power must come from the clusters that λ would
-       turn down first.
-     - ``climb_r21_never_fits`` (known failure).
+     - A crossing up that passed its λ test asks only while the headroom
+       plus what the poorer clusters could free down to F_LO covers its
+       smallest cost, the rail step plus the step of its best member
+       (section 14.6.2 of the interface specification, with R23 and R25).
+       Otherwise it is refused and parked and asks nothing.
+     - ``climb_r21_never_fits`` (99.47 %, the poorer clusters within one
+       step of the optimum in every one of the last four pairs).
    * - R22
      - A knee floor lowered on an elasticity verdict falls every pair at an
        unchanged knee, because a pair at the floor always finds elasticity
@@ -237,57 +238,76 @@ that covers the finding.
        has a down verdict, the crossing stops asking and λ never rises past
        the poorer clusters' ratio.
      - High
-     - Not built. The architecture counts as poorer any cluster other than
-       the crossing's best member, members included, whose own G_T/G_P lies
-       below the crossing's gain per watt. A build of this rule with R25 and
-       R28 reached 97 % in the exchange scenario at three seeds and passed
-       ``climb_r21_never_fits``, but lowered ``climb_r20_from_thermal`` from
-       98.89 % to 91.54 %, so it is not in the design.
-     - ``climb_opt_exchange`` (passes without the rule),
-       ``climb_r21_never_fits`` (known failure).
+     - A poorer cluster is any kept, elastic cluster other than the best
+       member, members included, whose G_T/G_P lies below the crossing's
+       gain per watt by more than the dead band. Two further faults were
+       found in the build and fixed in the specification. The per-code gain
+       of a member parked at the entry top used the filtered G_T over this
+       pair's gap, which alternates with HALF_DELTA, so the poorer set
+       flipped from pair to pair (exchange 95.92 %). It now uses the raw
+       g_T. After a change from thermal-only mode the rail step dominated
+       the crossing's cost, no cluster counted as poorer and λ never reached
+       the poorer pair's ratio (``climb_r20_from_thermal`` 91.54 %). Every
+       cluster that steps up now adds the codes it would gain in the next
+       entry to the crossing's gain and cost.
+     - ``climb_opt_exchange`` (98.84 % and 98.85 % at the first and third
+       seeds, 95.26 % at the second, a known failure of ``dv/seeds.list``),
+       ``climb_r21_never_fits``, ``climb_r20_from_thermal`` (97.68 %).
    * - R24
      - λ relays after a 20 % cap cut, because the asks arrive as whole step
        costs and the error alternates between one step's cost and the unused
        headroom.
      - High
-     - Not built. The architecture grows λ's shift by one on each sign change
-       of the error and lets it fall back while the sign repeats.
-     - ``climb_r19_cap_cut`` (known failure).
+     - λ's shift grows by one on each sign change of the error and falls
+       back while the sign repeats, within LAMBDA_SPAN (section 9.3). With
+       eight clusters asking together the error exceeds the largest single
+       ask, and a pair that asks nothing has a largest ask of 0, so the shift
+       returns to full rate in most pairs of the cases below. A strobe after
+       the limiter's ceiling was active never lowers λ, because the headroom
+       then measures the ceiling's cut, not the climber's choice.
+     - ``climb_r19_cap_cut`` (known failure: 12 pair-clusters below the new
+       optimum, λ outside its band for 10 pairs, 99.12 %).
    * - R25
      - R21 with one entry-top cluster replaced by a memory-bound cluster at
        its knee: its ratio counts it poorer, so λ climbs for power it can
        never free.
      - High
-     - Not built. Only clusters at or above κ whose ratio lies below the
-       crossing's gain per watt by more than the dead band count.
-     - ``climb_r25_knee_member`` (known failure).
+     - Only clusters at or above κ whose ratio lies below the crossing's
+       gain per watt by more than the dead band count.
+     - ``climb_r25_knee_member`` (known failure: the poorer pair reaches its
+       optimum only by pair 28, 8 pair-clusters away, 93.83 %).
    * - R26
      - One pair carries λ across its range: the unhalved asks of grown steps
        meeting the cap, or the unused headroom after a 20 % cap raise, move λ
        past every cluster's ratio at once.
      - High
-     - Not built. Each pair's move of λ is limited to a programmed bound.
-     - ``climb_r26_grown_steps`` and ``climb_r26_cap_raise`` (known
-       failures). The raise row fails with no bound and passes with a bound
-       of 128.
+     - Each pair's move of λ is limited to LAMBDA_MOVE (128).
+     - ``climb_r26_grown_steps`` (no base more than one step below the
+       optimum) and ``climb_r26_cap_raise`` (99.43 %, no crossing above the
+       new optimum's entry).
    * - R27
      - After a settled relay the shift returns slowly, and a pair that leaves
        every cluster out opens the response with a false sign change.
      - Medium
-     - Not built. The shift returns to its programmed value on a commit, on
-       entering a climbing mode and when the error exceeds the largest single
-       ask, and a pair that keeps no cluster leaves λ unchanged.
-     - ``climb_r27_settled_steps`` (known failure).
+     - The shift returns to its programmed value on a commit, while λ is
+       held and when the error exceeds the largest single ask, and a pair
+       that keeps no cluster raises no strobe.
+     - ``climb_r27_settled_steps`` (known failure: λ outside its band for
+       15 pairs after the cut and 12 after the raise).
    * - R28
      - With the current limit binding, the current term has no guard band
        and a crossing's cost is charged in power against a current headroom,
        so crossings that the current-limited optimum takes are refused.
      - Medium
-     - Not built. The architecture subtracts the current guard band and
-       checks a crossing against the current limit at its target voltage.
-     - ``climb_r28_current_entry`` (passes without the rule: 98.09 %, the
-       current 4.79 % under its limit, the ceiling never active) and
-       ``climb_r18_current_limit``.
+     - The current term subtracts IGUARD. The fit of a crossing up also
+       needs the room under the current limit at the target entry's voltage
+       (H_X) plus the poorer clusters' freeable power to cover its smallest
+       cost. As specified that side never refuses alone, because H already
+       holds the current term at the present voltage and H_X is at least that
+       term. A power side without the current term is not built.
+     - ``climb_r28_current_entry`` (99.39 %), ``climb_r18_current_limit``
+       (99.40 %), ``climb_unit_cross_current`` (known failure, unreachable
+       as specified).
 
 2 Second review
 ===============
@@ -666,6 +686,12 @@ predicts pair by pair.
        accepts to avoid cycling. The test now requires a refusal at the
        entry top in the last 8 pairs, no pair above the entry it refused
        from, and 97 % of the optimum.
+   * - ``climb_unit_budget_refuse``
+     - Eight equal clusters whose crossings the budget levels cut.
+     - With the fit of section 14.6.2 a crossing that no poorer cluster can
+       make room for is refused before the levels, so equal clusters never
+       reach them. The stimulus now has four cheap and four poorer clusters,
+       and the row still requires a crossing refused for the budget.
    * - ``climb_r16_fault_down``
      - Every one of the seven healthy clusters has a different base code
        after eight pairs.
