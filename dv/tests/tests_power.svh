@@ -288,8 +288,12 @@ always @(posedge clk) begin
       if (pwr_compare_wait == 0) begin
         if (pwr_monitor_on) begin
           pwr_check_limiter();
+          // Rows that leave the ceiling unchecked give the model the
+          // controller's ceiling, which λ's cut flag reads
           if (pwr_ceiling_check_on) begin
             pwr_check_ceiling();
+          end else begin
+            pwr_model.follow_ceiling(int'(u_dut.limit_bus.ceiling), u_dut.limit_bus.ceil_active);
           end
         end
         if (pwr_trace) begin
