@@ -243,36 +243,46 @@ requirements' figures.
 Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
-- The revised rules of the architecture for a refused crossing (poorer
-  clusters by throughput per watt, R21, R23 and R25), for λ's settling (an
-  adaptive shift and a bound on each pair's move, R24, R26 and R27) and for
-  the current limit at a crossing's voltage (R28) are not in this design.
-  Rules built to them passed R21, R26 and R28 and the exchange scenario at
-  three seeds, but lowered `climb_r20_from_thermal`, which passes here, from
-  98.89 % to 91.54 %: after the change from thermal-only mode λ held just
-  under the poorer clusters' ratio while the better clusters asked one step
-  each. They also missed R25 and R27, so they were left out. The rows below
-  fail for that reason.
-- `climb_r21_never_fits` fails: the two poorer clusters end at code 64
-  against an optimum of 78 in 8 pair-clusters (97.99 %).
-- `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb no base falls
-  below the new optimum and the row reaches 97.57 %, but λ relays about its
-  settled value by more than the test's band for 7 pairs after the fifth
-  pair, against none.
-- `climb_r25_knee_member` fails: R21's case with a memory-bound cluster at
-  its knee among the six leaves the poorer pair away from the optimum in 8
-  pair-clusters (97.67 %).
-- `climb_r26_grown_steps` fails: with grown steps meeting the cap, 38
-  pair-clusters end more than one step below the optimum, because nothing
-  bounds λ's move in one pair.
-- `climb_r26_cap_raise` fails: after a 20 % cap raise from a binding cap λ
-  falls to its floor for 2 pairs and 12 pair-clusters end more than δ above
-  the optimum (98.19 %). Its stimulus was shown to pass with a move bound of
-  128 and to fail with bounds of 64 and 256, so it decides the bound by one
-  code.
+- `climb_opt_exchange_seed2` fails (95.26 % against 97 %, a known failure
+  of `dv/seeds.list`, outside CI). At pair 16 every cluster sits at the entry
+  top, the crossing cannot fit and asks nothing, and 963 units of headroom
+  move λ at full rate from 141 to 20: a pair that asks nothing has a largest
+  single ask of 0, so the adaptive shift returns to LAMBDA_SHIFT. The poorer
+  pair then steps down only from pair 26. The first and third seeds reach
+  98.84 % and 98.85 %.
+- `climb_r17_inside_entry` fails on λ's spread only (it passed before the
+  rules of R21 to R28): no rail command in the last 15 pairs and 99.43 %, but
+  λ ramps from 0 to 142 in the last 15 pairs against a band of 62. The
+  crossing that can never fit now asks nothing, so λ stays near its floor
+  until the power creeps over the budget level, and the error then repeats
+  its sign every pair. With all eight clusters asking together the error
+  also exceeds the largest single ask, which keeps the shift at its
+  programmed value. LAMBDA_SHIFT 4 passes this row but lowers the exchange
+  scenario to 94.84 % and `climb_r20_from_thermal` to 89.86 %.
+- `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb 12
+  pair-clusters end more than one step below the new optimum and λ is
+  outside the test's band for 10 pairs (99.12 %), against none. After the
+  cut the error alternates between a step's cost and an empty pair, whose
+  largest ask of 0 returns the shift to full rate.
 - `climb_r27_settled_steps` fails: after a cap cut and a cap raise, each
-  after at least 15 settled pairs, λ is outside its band for 9 and 8 pairs
-  from the fifth pair after each step, against none.
+  after at least 15 settled pairs, λ is outside its band for 15 and 12 pairs,
+  against none, for the same reason.
+- `climb_r25_knee_member` fails: R21's case with a memory-bound cluster at
+  its knee among the six brings the poorer pair down from 143 to its
+  optimum of 80 only by pair 28, 8 pair-clusters away (93.83 %).
+- The current side of the crossing fit (review R28) never refuses a crossing
+  on its own: H already holds the current term at the present voltage, and
+  the room under the current limit at the target voltage is at least that
+  term on a legal table. A power side without the current term, which the
+  review's case needs, is not built. `climb_unit_cross_current` is a known
+  failure for that reason.
+- The fit's unit row (`climb_unit_cross_fit`) does not tell the poorer
+  clusters apart: deliberate test bugs that count every cluster as poorer or
+  drop the elasticity condition pass it. The first is killed by
+  `climb_r21_never_fits`. The second also passes `climb_r21_never_fits`,
+  `climb_opt_exchange` and both `climb_opt_mixed` rows. R25's row, whose case
+  it changes, is a known failure, so no row run catches it and it is not in
+  the mutant table.
 - In `climb_opt_hetero_hi` the first climb, with λ at its floor and
   headroom to spare, crosses into entry 24, and no crossing down fires while
   the clusters of the top entry ask up or sit in their dead band. The row
@@ -289,13 +299,12 @@ weakness found by a test, a review or by reasoning.
 - The range test (`climb_r7_range`) runs with no cap, so it cannot show the
   fast window's margin that the review asks of it; the cap is checked from the
   lowest code in the ten `climb_r13_*` rows instead.
-- `pair_in_entry` and `pair_entry` prove only the pair stage: both codes of
-  every cluster lie in the pair's V/F entry at each pair start. They assume
-  facts about the stage's inputs that the budget and gradient units
-  establish but no proof shows (usable entries from entry 0, cluster tops
-  under the table top, F_LO, values held through the slots). The request
-  selection in `lyr_climb` is checked in simulation only, by
-  `a_request_in_entry` and the climber's unit testbench.
+- No reach check from reset covers the climber's proof harness, because its
+  first active pair lies about 605 steps deep. The climber rows reach the
+  antecedents of its facts in simulation, where the same facts are bound as
+  assertions. The pair harness's slot counter is a copy of the budget unit's
+  and is not proved equal to it, and the harnesses spell out the slots of the
+  208-slot schedule, so a change of the schedule must edit them by hand.
 - The register file has no ready from the event collector. A burst of CTRL
   writes that enable and disable the controller (two events every four
   cycles) exceeds the rate for which section 15.4 of the specification
@@ -315,9 +324,15 @@ weakness found by a test, a review or by reasoning.
   unknown. A cluster whose table top is below 128 then settles one code below
   its grant (`grant_at_table_top_below_128`), by the rule of the
   specification, section 10.3.
-- With random flop values at start, `tb_dvfs dvfs_random_1` fails a plant
-  invariant at seeds 2 to 4. No list runs that combination, and the cause
-  was not found.
+- Reset is synchronous, so a random start state can send a regulator command
+  or a clock request in the cycle before the first reset edge (specification,
+  section 4). The regulator model can answer it after the quiet period ends,
+  and a relock can leave a cluster above the table top, which the start-up
+  does not allow for (section 10.5). The testbenches let the plant finish
+  such a transfer and put it back at its start point before the controller
+  is enabled. In silicon the reset value of QUIET (184 µs) does not cover the
+  regulator model's slowest answer (about 204 µs, code 0 to 255 at slew 0),
+  and `reg_cmd_valid` and `freq_req` are not gated by `rst_n`.
 - The exclusion of the sequencer state case's default arm
   (`rtl/lyr_dvfs_ctrl.sv`) is counted by `+RANDSTATE` rows, which can start
   the 3-bit state register at 6 or 7 and evaluate the case at time 0, before
@@ -334,19 +349,13 @@ weakness found by a test, a review or by reasoning.
   relies on the budget driving zero outside its own slots and on its slots
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
-- Synthesis leaves `u_climb` under its 100 ps margin at one of four
-  `SYNTH_SEED` values (+94.4 ps at seed 1), on the budget unit's
-  crossing-gain sum `gain_sum_q`, whose sign register drives 37 loads ahead
-  of a 28-bit carry chain. The entry-edge codes `over_q`, formed from the
-  needed entry through a table lookup in one cycle, come next (+143.9 ps).
-  After unrelated edits in other units, the same two paths reached +40.1 ps
-  and +81.7 ps. Every unit meets the clock at every seed. Synthesized slack
-  moves by up to about 200 ps between seeds with no change of logic, so these
-  paths are not closed with margin.
-- `gls_safe_point` and `gls_climb_pairs` were not run at gate level on
-  this layout. At the gate level's speed a row with a commit takes over an
-  hour, because the first commit waits for the 100 µs epoch set at reset
-  (40,000 cycles).
+- `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed at gate
+  level from unknown flop values on the layout of an earlier tree, whose
+  climber and λ did not yet have the rules of R21 to R28 and whose sequencer
+  had not yet had its timing fixes. They were not run on this tree's layout,
+  which ran `smoke` and the droop row only. At the gate level's speed a row
+  with a commit takes about an hour, because the first commit waits for the
+  100 µs epoch set at reset (40,000 cycles).
 - `make coverage` over every regression row and `dv/seeds.list` was not run
   on this tree. It now resumes row by row, so it can be finished across
   runs. CI's own gate over the Verilator rows is in the results above.
@@ -356,16 +365,21 @@ weakness found by a test, a review or by reasoning.
   longest single job of CI.
 - In the top-level testbench the limiter model takes the climber's price
   strobe, asks and headroom from the design, and the climber model takes λ
-  and the headroom from the design, so the λ loop is checked one unit at a
-  time. The asks are compared with the climber model only in the climber's
-  unit testbench.
+  from the design, so the λ loop is checked one unit at a time. The strobe,
+  the asks, the largest ask and the headroom are each compared with the
+  climber model at every pair end. Rows that leave the limiter's ceiling
+  unchecked, the climber rows among them, also give the power model the
+  controller's ceiling every microsecond, which λ's cut flag reads.
 - The bound checkers each keep their own one-bit record of a cycle out of
   reset (`past_valid`), the same six lines in several files.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
-- The RTL is about 15,400 lines, below the 16,000 to 20,000 the requirements
-  expect as a guide. The largest climber file, `lyr_climb`, holds 599 lines
-  of logic, near the split size.
-- No release is named: the rules of R21 and R23 to R28 are not built,
-  `make coverage` was not run over every row, and synthesis leaves the
-  climber under its margin.
+- The RTL is about 16,800 lines in 72 files, within the 16,000 to 20,000 the
+  requirements expect as a guide. The largest climber file,
+  `lyr_climb_grad`, holds 569 lines of logic, near the split size.
+- No release is named: `climb_opt_exchange` misses 97 % at its second seed,
+  `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r25_knee_member` and
+  `climb_r27_settled_steps` fail, the current side of R28 is not built as the
+  review's case needs, `make coverage` was not run over every row, and the
+  gate-level sequencing and climber rows were not run on this tree's
+  layout.
