@@ -26,7 +26,6 @@ module lyr_climb_cross_sva
     input logic   [       MUL_W-1:0]                    mul_x,
     input logic   [       MUL_W-1:0]                    mul_y,
     input logic                                         en_limit,
-    input logic                                         current_side,
     input logic signed [HEAD_W-1:0]                     headroom,
     input logic   [              15:0]                  cross_room,
     input logic signed [HEAD_W-1:0]                     limit_room
@@ -83,9 +82,6 @@ module lyr_climb_cross_sva
   c_fit_taken :
   cover property (@(posedge clk) disable iff (!rst_n) en_clamp && pass_up && !effic && fits);
 
-  c_current_side :
-  cover property (@(posedge clk) disable iff (!rst_n) en_limit && current_side);
-
 endmodule
 
 bind lyr_climb_cross lyr_climb_cross_sva #(
@@ -110,7 +106,6 @@ bind lyr_climb_cross lyr_climb_cross_sva #(
     .mul_x     (mul_x),
     .mul_y       (mul_y),
     .en_limit    (u_fit.en_limit),
-    .current_side(u_fit.current_side),
     .headroom    (headroom),
     .cross_room  (cross_room),
     .limit_room  (u_fit.limit_room_q)
