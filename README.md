@@ -204,26 +204,27 @@ requirements' figures.
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
 | Power over the cap, both rails near full scale, unequal gains | 0.00 % | at most 2 % | `make test` |
-| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 98.97 / 98.88, memory 98.62 / 98.86, mixed 97.83 / 98.74, heterogeneous 98.81 / 97.90 (low / high cap), entry-top park 98.60, exchange 98.25 | at least 97 % | `make test`, `make test-seeds` |
-| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 98.97, 99.55, 98.60; heterogeneous 99.12, 99.03, 99.02; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
-| Review cases of λ as the price of a watt | optimum inside an entry 99.11 % with no rail command in the last 15 pairs and λ within 54 of its mean (`climb_r17_inside_entry`); current limit binding 98.23 %, entry 15, current 4.78 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 98.73, 98.89, 98.93 % (`climb_r20_*`); 20 % cap cut 97.57 % with no base below the new optimum, λ late by 7 pairs (`climb_r19_cap_cut`, a known failure) | as each test states | `make test` |
-| Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 98.09 %, current 4.79 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
+| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.40 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 95.26 (98.84 and 98.85 at the first and third seeds; see known issues) | at least 97 % | `make test`, `make test-seeds` |
+| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 99.12, 99.55, 98.60; heterogeneous 99.08, 99.16, 99.14; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
+| Review cases of λ as the price of a watt | optimum inside an entry 99.43 % with no rail command in the last 15 pairs, but λ ramps by 142 against a band of 62 (`climb_r17_inside_entry`, a known failure); current limit binding 99.40 %, entry 15, current 3.00 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.30, 97.68, 98.93 % (`climb_r20_*`); 20 % cap cut 99.12 %, 12 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 18 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
+| Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 99.39 %, current 2.92 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
+| Review cases of poorer clusters and λ's settling | a crossing that can never fit: 99.47 %, the poorer clusters within one step of the optimum (`climb_r21_never_fits`); with a memory-bound cluster at its knee: 93.83 %, 8 pair-clusters away (`climb_r25_knee_member`, a known failure); grown steps meeting the cap: no base more than one step below the optimum (`climb_r26_grown_steps`); a 20 % cap raise: 99.43 %, no crossing above the new optimum's entry (`climb_r26_cap_raise`); cap cut and raise after 15 settled pairs: λ outside its band for 15 and 12 pairs (`climb_r27_settled_steps`, a known failure) | as each test states | `make test` |
 | Fast window over the cap in the same runs, and from the lowest code with the largest step bound (`climb_r13_*`) | 0.00 % in every row | at most 2 % | `make test` |
 | Energy-efficiency mode, memory-bound, against the fixed top point, worst of three seeds (`climb_effic_target` from the top code, `climb_effic_target_low` from code 80) | 62.68 % less energy per operation at 0.03 % throughput loss; 65.32 % at 0.04 % | at least 15 % less, at most 2 % loss | `make test`, `make test-seeds` |
 | Memory-bound clusters parked with the − half at or above the knee (`climb_r6_effic_knee`, three seeds) | 8 of 8 at every seed | 8 of 8 | `make test`, `make test-seeds` |
 | Climb across the frequency range (`climb_r7_range`, three seeds) | 8 pairs at every seed | within 12 pairs | `make test`, `make test-seeds` |
 | Knee floor after a knee falling from code 120 to 100 without a phase flag (`climb_r22_falling_knee`) | every − half within δ above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
 | Knee floor after a knee falling two codes a pair (`climb_r22_falling_knee_fast`) | every − half at most 2 codes above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
-| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.70 %, proxy 97.02 %, climber 99.81 % | at least 90 % each | `make test` |
+| Flop-cycles with register enables low, steady cap-and-climb (`climb_enable_fraction`) | limiter 99.71 %, proxy 97.02 %, climber 99.78 % | at least 90 % each | `make test` |
 | Proxy error after calibration against measured compute power (`proxy_accuracy_steady`, `_step`) | 0.59 % steady, settled in 145 µs; 0.78 % stepping, settled in 149 µs | none given | `make test` |
 | Rail estimate answer after the climber's request (`proxy_rail_estimates`) | T + 372 cycles of the round, at most 563 cycles at 400 cycles per µs | none given | `make test` |
 | Compute load-line drop at the current limit (`r3_max_current`) | 70.5 mV against an 80 mV guard | within the guard | `make test` |
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 121.7 / 94.4 / 106.6 / 118.9 (the budget unit's crossing-gain sum `gain_sum_q`, and at seed 0 the gradient unit's `f_hi_q`; the entry-edge codes `over_q` at +143.9 or more, the level sum at +406 or more), u_proxy 288.3 / 262.1 / 266.2 / 277.2, u_limit 229.2 / 189.6 / 138.8 / 292.4, u_dvfs 278.4 / 324.7 / 351.4 / 352.3 (the table lookups at +601 or more, the rail controllers at +459 or more), u_timebase 325.0 / 302.7 / 297.0 / 277.8, u_regs 337.3 / 336.5 / 161.9 / 316.2, u_log 391.4 / 404.6 / 232.5 / 141.4, u_arb 403.7 / 515.0 / 501.5 / 508.7, u_telem 501.9 / 516.6 / 551.7 / 532.0, u_therm 512.5 / 443.7 / 349.6 / 413.3, u_droop 1041.9 / 956.8 / 1020.4 / 936.6 (ps) | at least 0; +100 ps in u_climb | `make synth` |
-| Flops per unit | u_climb 8543, u_regs 4946, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 942, u_droop 525, u_telem 358, u_timebase 59 (27,524 in all) | none given | `make synth` |
-| Enable census against synthesized flops | u_proxy equal; u_limit 16 and u_climb 81 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 151.0 / 175.0 / 223.6 / 236.6, u_proxy 286.2 / 259.7 / 278.5 / 230.4, u_limit 304.7 / 259.5 / 252.9 / 189.9, u_dvfs 343.5 / 336.2 / 341.8 / 280.2, u_regs 276.7 / 273.7 / 185.8 / 118.0, u_therm 505.0 / 508.2 / 427.9 / 59.4 (the thermal event select `ev_q` from the sensor codes), u_timebase 368.8 / 379.1 / 317.3 / 325.6, u_log 483.6 / 412.3 / 387.2 / 413.2, u_arb 468.3 / 438.9 / 548.6 / 561.4, u_telem 550.3 / 565.4 / 499.3 / 542.0, u_droop 926.4 / 968.2 / 971.8 / 975.1 (ps) | at least 0; +100 ps in u_climb | `make synth` |
+| Flops per unit | u_climb 9148, u_regs 4986, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,193 in all) | none given | `make synth` |
+| Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 85 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
 | Layout, whole block, ASAP7, 400 MHz, after route | die 48,829 µm², core 47,877 µm², utilization 47.2 %, 161,877 cells, 27,507 flops, 2 macros | none given | `make pnr` |
 | Routed setup and hold slack, same layout | setup WNS +552.5 ps at WC, hold WNS +17.6 ps at BC; setup +836.8 ps at BC, hold +49.8 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
 | Hold buffers inserted by the layout, same layout | 113: 16 flop to flop, 97 flop to RAM macro, none on a port path (1,535 on the earlier tree, 1,484 of them on `act_count`, with ports timed from a virtual clock) | none given | `make pnr` |
@@ -283,10 +284,6 @@ weakness found by a test, a review or by reasoning.
   `climb_opt_exchange` and both `climb_opt_mixed` rows. R25's row, whose case
   it changes, is a known failure, so no row run catches it and it is not in
   the mutant table.
-- In `climb_opt_hetero_hi` the first climb, with λ at its floor and
-  headroom to spare, crosses into entry 24, and no crossing down fires while
-  the clusters of the top entry ask up or sit in their dead band. The row
-  reaches 97.90 % at its worst seed, and entry 24 allows at most 98.4 %.
 - `climb_r19_thermal` would reach 97 % with no response to the thermal
   ceiling, because the freed power raises the optimum by only about 2 %. Only
   its base check is meaningful.
@@ -349,6 +346,11 @@ weakness found by a test, a review or by reasoning.
   relies on the budget driving zero outside its own slots and on its slots
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
+- Synthesis at `SYNTH_SEED` 3 leaves the thermal unit's event select (`ev_q`,
+  from the sensor codes) at +59.4 ps and the register file at +118.0 ps,
+  against +427.9 ps or more and +185.8 ps or more at the other three seeds,
+  with no change of logic in either unit. Every unit meets the clock at every
+  seed, but these paths are not closed with margin.
 - `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed at gate
   level from unknown flop values on the layout of an earlier tree, whose
   climber and λ did not yet have the rules of R21 to R28 and whose sequencer
