@@ -192,7 +192,7 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 242 of 249 rows pass; the other 7 are the known failures `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r26_grown_steps`, `climb_r26_cap_raise` and `climb_r27_settled_steps` | all pass | `make test` |
+| Regression in the simulator | 251 of 257 rows pass; the other 6 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps` and `climb_unit_cross_current` | all pass | `make test` |
 | Regression rows in Verilator (`dv/vtest.list`), built with coverage | 74 of 74 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
@@ -225,19 +225,19 @@ requirements' figures.
 | Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 151.0 / 175.0 / 223.6 / 236.6, u_proxy 286.2 / 259.7 / 278.5 / 230.4, u_limit 304.7 / 259.5 / 252.9 / 189.9, u_dvfs 343.5 / 336.2 / 341.8 / 280.2, u_regs 276.7 / 273.7 / 185.8 / 118.0, u_therm 505.0 / 508.2 / 427.9 / 59.4 (the thermal event select `ev_q` from the sensor codes), u_timebase 368.8 / 379.1 / 317.3 / 325.6, u_log 483.6 / 412.3 / 387.2 / 413.2, u_arb 468.3 / 438.9 / 548.6 / 561.4, u_telem 550.3 / 565.4 / 499.3 / 542.0, u_droop 926.4 / 968.2 / 971.8 / 975.1 (ps) | at least 0; +100 ps in u_climb | `make synth` |
 | Flops per unit | u_climb 9148, u_regs 4986, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,193 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 85 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route | die 48,829 µm², core 47,877 µm², utilization 47.2 %, 161,877 cells, 27,507 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +552.5 ps at WC, hold WNS +17.6 ps at BC; setup +836.8 ps at BC, hold +49.8 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 113: 16 flop to flop, 97 flop to RAM macro, none on a port path (1,535 on the earlier tree, 1,484 of them on `act_count`, with ports timed from a virtual clock) | none given | `make pnr` |
+| Layout, whole block, ASAP7, 400 MHz, after route | die 50,136 µm², core 49,174 µm², utilization 47.3 %, 166,621 cells, 28,192 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +490.8 ps at WC, hold WNS +17.9 ps at BC; setup +896.0 ps at BC, hold +46.3 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 242: 131 flop to flop, 109 flop to RAM macro, 2 from the `psel` port (1,484 on `act_count` on an earlier tree, whose ports were timed from a virtual clock) | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout | `smoke` (5 s) and `droop_hysteresis_boundary` (1,059 s) pass with no X on any output after reset and no difference from the RTL; `gls_safe_point` and `gls_climb_pairs` of `dv/gls/gls.list` were not run on this layout | every row passes | `make pnr` with `GLS_LIST` naming those two rows |
-| Power after route, flow's default activity, same layout | 19.20 mW at WC, 29.50 mW at BC | none given | `make pnr` |
-| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 98.5 % lines (1,180 of 1,198), 98.0 % branches (1,255 of 1,281), every cover point hit | 90 %, every cover point | `make test` |
+| Gate-level rows from unknown flop values, same layout | `smoke` (2 s) and `droop_hysteresis_boundary` (2,843 s on a machine loaded by CI) pass with no X on any output after reset and no difference from the RTL; `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed on the layout of an earlier tree only | every row passes | `make pnr` with `GLS_LIST` naming the rows |
+| Power after route, flow's default activity, same layout | 20.40 mW at WC, 31.40 mW at BC | none given | `make pnr` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.3 % lines (1,285 of 1,320), 97.4 % branches (1,370 of 1,407), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row | not run on this tree (see known issues) | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 28 of 28 pass: 26 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, and `pair_in_entry` and `pair_entry` for the climber's pair stage; `second_code` and `pair_start` are reach checks within depths 40 and 166. 583 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
-| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 36 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 43; every unit has three rows or more except the RAM wrapper (two) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 724 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
+| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 39 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 46; every unit has three rows or more except the RAM wrapper (two); M055 and M056 sit in the crossing fit's poorer-cluster test, M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 24 min 9 s (9,479 s of user CPU) on this tree less the README's figures; one-minute load 5.4 to 13.5, with the two-core run below sharing the machine for the first 12 minutes | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | passes in 79 min 57 s (8,541 s of user CPU) on this tree less five top-level rows (`climb_r25_knee_member` to `climb_r28_current_entry`, about 2 minutes of CPU) and document changes; one-minute load 2.5 to 19.2 from other work on the other six cores | within 90 minutes | `.ci/run` |
-| RTL size | 15,418 lines in 68 files, plus 4,082 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| RTL size | 16,815 lines in 72 files, plus 4,654 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
