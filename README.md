@@ -235,8 +235,8 @@ requirements' figures.
 | Line, branch and cover-point coverage over every regression row | not run on this tree (see known issues) | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 724 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 39 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 46; every unit has three rows or more except the RAM wrapper (two); M055 and M056 sit in the crossing fit's poorer-cluster test, M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 24 min 9 s (9,479 s of user CPU) on this tree less the README's figures; one-minute load 5.4 to 13.5, with the two-core run below sharing the machine for the first 12 minutes | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | passes in 79 min 57 s (8,541 s of user CPU) on this tree less five top-level rows (`climb_r25_knee_member` to `climb_r28_current_entry`, about 2 minutes of CPU) and document changes; one-minute load 2.5 to 19.2 from other work on the other six cores | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 23 min 20 s (9,722 s of user CPU) on this tree less the README's figures; one-minute load 2.1 to 10.4, with a gate-level row and synthesis runs sharing the machine | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | not run on this tree; an earlier tree with 8,541 s of user CPU passed in 79 min 57 s. This tree's run on 8 cores took 9,722 s of user CPU, which suggests about 81 minutes on two cores (see known issues) | within 90 minutes | `.ci/run` |
 | RTL size | 16,815 lines in 72 files, plus 4,654 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -374,6 +374,10 @@ weakness found by a test, a review or by reasoning.
   controller's ceiling every microsecond, which λ's cut flag reads.
 - The bound checkers each keep their own one-bit record of a cycle out of
   reset (`past_valid`), the same six lines in several files.
+- CI was not run on two cores on this tree. Its user CPU on 8 cores grew from
+  9,479 s to 9,722 s with the new rows and proofs, which at the earlier
+  tree's two-core rate suggests about 81 minutes against the 90-minute
+  budget, so the margin is small.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
 - The RTL is about 16,800 lines in 72 files, within the 16,000 to 20,000 the
