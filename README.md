@@ -233,11 +233,11 @@ requirements' figures.
 | Power after route, flow's default activity, same layout | 20.40 mW at WC, 31.40 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.3 % lines (1,285 of 1,320), 97.4 % branches (1,370 of 1,407), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row | not run on this tree (see known issues) | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 724 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
+| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 588 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 39 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 46; every unit has three rows or more except the RAM wrapper (two); M055 and M056 sit in the crossing fit's poorer-cluster test, M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 23 min 20 s (9,722 s of user CPU) on this tree less the README's figures; one-minute load 2.1 to 10.4, with a gate-level row and synthesis runs sharing the machine | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | not run on this tree; an earlier tree with 8,541 s of user CPU passed in 79 min 57 s. This tree's run on 8 cores took 9,722 s of user CPU, which suggests about 81 minutes on two cores (see known issues) | within 90 minutes | `.ci/run` |
-| RTL size | 16,815 lines in 72 files, plus 4,654 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| RTL size | 16,815 lines in 72 files, plus 4,649 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
