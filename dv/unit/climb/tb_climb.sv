@@ -953,16 +953,24 @@ module tb_climb;
     return most;
   endfunction
 
+  // The climb starts under a ceiling of 90, which is lifted after the given
+  // number of pairs. A nonzero limit is committed before the lift.
+  task automatic climb_from_ceiling(input int lambda, input int pairs, input int limit = 0,
+                                    input int guard = 0);
+    ceiling_value = 90;
+    start(MODE_CLIMB);
+    lambda_value = lambda;
+    if (limit != 0) set_limits(limit, guard);
+    wait_pairs(pairs);
+    ceiling_value = 255;
+  endtask
+
   // Identical compute clusters climb in step, park together at an entry top
   // when λ refuses the crossing, and move down together on a crossing down
   task automatic test_tied_top();
     cfg_climb_t climb;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 12);
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 20;
-    wait_pairs(1);
-    ceiling_value = 255;
+    climb_from_ceiling(20, 1);
     wait_pairs(5);
     climb          = cfg_bus.climb_cfg;
     climb.step_max = 4'd1;
@@ -980,6 +988,15 @@ module tb_climb;
     expect_count("clusters parked in one pair", most_parked(), 2);
   endtask
 
+  // Clusters 0 to 3 climb cheaply and clusters 4 to 7 are poorer
+  task automatic start_cheap_and_poorer(input int limit = 0, input int guard = 0);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
+    climb_from_ceiling(12, 2, limit, guard);
+  endtask
+
   // Limits close above the present power: step-ups halved by the budget,
   // and crossings that the rule takes but the budget does not. Clusters 0 to
   // 3 climb cheaply and clusters 4 to 7 are poorer, so a crossing fits on the
@@ -987,16 +1004,7 @@ module tb_climb;
   // level stays below a stretched rail change.
   task automatic test_budget_refuse();
     cfg_climb_t climb;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
-      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
-    end
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 12;
-    set_limits(9000, 600);
-    wait_pairs(2);
-    ceiling_value = 255;
+    start_cheap_and_poorer(9000, 600);
     wait_pairs(14);
     uncore_power = 1500;
     wait_pairs(6);
@@ -1232,11 +1240,7 @@ module tb_climb;
   task automatic test_sample_edges();
     int offsets [4] = '{98, 97, 99, 0};
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 300;
-    wait_pairs(1);
-    ceiling_value = 255;
+    climb_from_ceiling(300, 1);
     for (int n = 0; n < 8; n++) begin
       proxy_offset = offsets[n % 4];
       proxy_drops  = (n % 2 == 1);
@@ -1396,12 +1400,8 @@ module tb_climb;
   task automatic test_current_term();
     cfg_limit_t limit;
     for (int c = 0; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 1_000_000, 10 + c);
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 20;
-    wait_pairs(2);
-    ceiling_value = 255;
-    stale_value   = 1'b0;
+    climb_from_ceiling(20, 2);
+    stale_value = 1'b0;
     for (int n = 0; n < 24; n++) begin
       current_value = 3000 + $urandom_range(1000);
       voltage_value = 2000 + $urandom_range(1000);
@@ -1427,15 +1427,7 @@ module tb_climb;
   // member is taken from each rank class.
   task automatic test_cross_fit();
     cfg_climb_t climb;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
-      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
-    end
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 12;
-    wait_pairs(2);
-    ceiling_value = 255;
+    start_cheap_and_poorer();
     for (int n = 0; n < 40; n++) begin
       case ($urandom_range(5))
         0: set_limits(limit_near(int'($urandom_range(1200)) - 200), 100);
@@ -1472,16 +1464,8 @@ module tb_climb;
   // predicted rail change vary between pairs.
   task automatic test_cross_current();
     cfg_limit_t limit;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
-      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
-    end
-    ceiling_value = 90;
-    start(MODE_CLIMB);
-    lambda_value = 12;
-    wait_pairs(2);
-    ceiling_value = 255;
-    stale_value   = 1'b0;
+    start_cheap_and_poorer();
+    stale_value = 1'b0;
     for (int n = 0; n < 30; n++) begin
       case ($urandom_range(5))
         0: begin
