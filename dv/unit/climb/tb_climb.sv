@@ -1457,6 +1457,118 @@ module tb_climb;
     expect_count("best members with a priced gain", model.best_class_hits[1], 1);
   endtask
 
+  // Refused fits, from record first on, in which cluster c was kept with
+  // G_P > 0 and the given elasticity, left out of the poorer set, and was or
+  // was not the best member
+  function automatic int refused_fits_with(input int first, input int c, input bit elastic,
+                                           input bit best);
+    climb_pair_record record;
+    int               count;
+    count = 0;
+    for (int n = first; n < model.records.size(); n++) begin
+      record = model.records[n];
+      if (!record.fit_tested || record.fits || record.poorer[c]) continue;
+      if (!record.measured[c] || record.flagged_halves[c] || record.flagged_pair[c]) continue;
+      if (record.elastic[c] != elastic || record.gp[c] <= 0) continue;
+      if ((record.best_member == c) == best) count++;
+    end
+    return count;
+  endfunction
+
+  // Moves the uncore power so that the next headroom comes near the target
+  function automatic void hold_room(input int room);
+    uncore_power += (int'($signed(climb_bus.room)) - room) / 10;
+    if (uncore_power < 0) uncore_power = 0;
+  endfunction
+
+  // The poorer set of the fit, one condition at a time. The limit sits just
+  // above the present power, so that crossings wait refused at an entry edge
+  // and the power that one cluster could free decides each fit.
+  task automatic test_cross_fit_elastic();
+    cfg_climb_t climb;
+    int         knee;
+    int         first;
+    int         count;
+
+    // Memory-bound cluster above its knee
+    start_cheap_and_poorer();
+    for (int c = 5; c < NUM_CLUSTERS; c++) set_cluster(c, 1, 40, 10);
+    wait_pairs(4);
+
+    // The first limit lands while the last step up still raises the power
+    set_limits(limit_near(200), 100);
+    wait_pairs(1);
+    set_limits(limit_near(200), 100);
+    first = model.records.size();
+
+    // Every other pair runs with cluster 4's knee 4 codes below its base, so
+    // both halves lie above it and the pair is inelastic. The change lands
+    // before the window of the pair in progress opens. Each step down of
+    // cluster 4 adds to the headroom, which the uncore power takes back.
+    for (int n = 0; n < 10; n++) begin
+      wait_cycles(2);
+      knee = int'(climb_bus.base[4]) - 4;
+      set_cluster(4, 3, 3 * knee, 60);
+      wait_pairs(1);
+      set_cluster(4, 3, 1_000_000, 60);
+      hold_room(1000);
+      wait_pairs(1);
+      hold_room(1000);
+    end
+    uncore_power = 300;
+    count = refused_fits_with(first, 4, 1'b0, 1'b0);
+    note($sformatf("fit: %0d refused with cluster 4 inelastic", count));
+    expect_count("refused fits with an inelastic cluster", count, 4);
+
+    // Elastic cluster inside the dead band. Equal estimates leave no rail
+    // change and the filter is off, so the crossing is priced by the credited
+    // clusters alone and the heavier cluster 4 lies just below it. A δ of one
+    // entry makes every full step of the top cluster a crossing.
+    climb        = cfg_bus.climb_cfg;
+    climb.delta  = 4'd6;
+    climb.filt_k = 3'd0;
+    est_stretch  = 0;
+    for (int c = 0; c < 4; c++) set_cluster(c, 10, 1_000_000, 6);
+    set_cluster(4, 10, 1_000_000, 8);
+    ceiling_value = 110;
+    commit(climb, cfg_bus.arb_cfg);
+    wait_pairs(3);
+    set_limits(limit_near(200), 100);
+    ceiling_value = 255;
+    first = model.records.size();
+    for (int n = 0; n < 12; n++) begin
+      climb.dead_band = 16'($urandom_range(300, 1500));
+      commit(climb, cfg_bus.arb_cfg);
+      wait_pairs(2);
+    end
+    commit(default_climb(), cfg_bus.arb_cfg);
+    count = refused_fits_with(first, 4, 1'b1, 1'b0);
+    note($sformatf("fit: %0d refused with an elastic cluster left out", count));
+    expect_count("refused fits with an elastic cluster left out", count, 3);
+
+    // Best member with a lagging throughput gradient. Cluster 1 climbs alone
+    // and the estimates stay equal, so the crossing is priced at cluster 1's
+    // own raw gradients. Each rise of its throughput leaves the filtered
+    // gradient below them for a few pairs.
+    for (int c = 0; c < NUM_CLUSTERS; c++) if (c != 1) set_cluster(c, 1, 40, 8);
+    set_cluster(1, 6, 1_000_000, 24);
+    ceiling_value = 130;
+    wait_pairs(3);
+    set_limits(limit_near(200), 100);
+    ceiling_value = 255;
+    first = model.records.size();
+    for (int n = 0; n < 6; n++) begin
+      set_cluster(1, 12, 1_000_000, 24);
+      wait_pairs(4);
+      set_cluster(1, 6, 1_000_000, 24);
+      wait_pairs(2);
+    end
+    est_stretch = 1;
+    count = refused_fits_with(first, 1, 1'b1, 1'b1);
+    note($sformatf("fit: %0d refused with an elastic best member", count));
+    expect_count("refused fits with an elastic best member", count, 4);
+  endtask
+
   // Crossings up under the current limit. The current sits near ILIMIT less
   // a random IGUARD, and poorer clusters let the crossings fit, so the room
   // at the target voltage passes some crossings and refuses others. The
@@ -1518,6 +1630,7 @@ module tb_climb;
       "climb_unit_lambda_per_pair": test_lambda_per_pair();
       "climb_unit_current_term":   test_current_term();
       "climb_unit_cross_fit":      test_cross_fit();
+      "climb_unit_cross_fit_elastic": test_cross_fit_elastic();
       "climb_unit_cross_current":  test_cross_current();
       default: error($sformatf("unknown test '%s'", name));
     endcase
