@@ -3,6 +3,7 @@
 // ============================================================================
 // Paths are from the repository root.
 rtl/sva/lyr_enable_census.sv
+rtl/sva/lyr_sva_past.sv
 rtl/sva/lyr_timebase_sva.sv
 rtl/sva/lyr_regs_sva.sv
 rtl/sva/lyr_telem_sva.sv

@@ -9,6 +9,7 @@
 // The whole design list, so that a new climber file needs no edit here
 -f rtl/lyr_pmc.f
 rtl/sva/lyr_enable_census.sv
+rtl/sva/lyr_sva_past.sv
 rtl/sva/lyr_climb_sva.sv
 rtl/sva/lyr_climb_cross_sva.sv
 rtl/sva/lyr_climb_pair_sva.sv
