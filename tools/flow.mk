@@ -115,7 +115,7 @@ SYNTH_SEED ?= 0
 # Enable checkers whose flop totals must match the synthesized units
 CENSUS_TOP   ?= lyr_census_top
 CENSUS_TB    ?= dv/tb/lyr_census_top.sv
-CENSUS_SVA   ?= rtl/sva/lyr_enable_census.sv rtl/sva/lyr_limit_sva.sv rtl/sva/lyr_proxy_sva.sv rtl/sva/lyr_climb_sva.sv
+CENSUS_SVA   ?= rtl/sva/lyr_enable_census.sv rtl/sva/lyr_sva_past.sv rtl/sva/lyr_limit_sva.sv rtl/sva/lyr_proxy_sva.sv rtl/sva/lyr_climb_sva.sv
 CENSUS_UNITS ?= u_limit u_proxy u_climb
 CENSUS_TABLE ?= syn/flop_census.tsv
 
