@@ -73,13 +73,11 @@ module lyr_regs_sva
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      started <= 1'b0;
-    end else begin
-      started <= 1'b1;
-    end
-  end
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(started)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup || done) begin
@@ -154,17 +152,19 @@ module lyr_regs_sva
   always_ff @(posedge clk) rst_n_prev <= rst_n;
 
   a_apb_enable_with_select :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev) penable |-> psel)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+    rst_n && penable |-> psel)
   else $error("penable without psel");
 
   a_apb_setup_to_access :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
-    setup |=> psel && penable && (paddr == request_prev.paddr) && (pwrite == request_prev.pwrite))
+    rst_n && setup
+      |=> psel && penable && (paddr == request_prev.paddr) && (pwrite == request_prev.pwrite))
   else $error("setup phase not followed by its access phase");
 
   a_apb_access_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
-    (psel && penable && !pready) |=> psel && penable && (request == request_prev))
+    rst_n && psel && penable && !pready |=> psel && penable && (request == request_prev))
   else $error("transfer changed before pready");
 
   // --------------------------------------------------------------------------
@@ -183,7 +183,8 @@ module lyr_regs_sva
   else $error("pslverr without pready");
 
   a_apb_no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) (setup && !log_read_setup) |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && setup && !log_read_setup |=> pready)
   else $error("wait state on a flop register");
 
   a_apb_log_wait_bounded :
@@ -192,19 +193,19 @@ module lyr_regs_sva
 
   a_apb_read_shadow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    setup && !pwrite && (paddr[APB_ADDR_W-1:8] == 8'h01) && (paddr[7:2] < 6'(SH_WORDS))
+    rst_n && setup && !pwrite && (paddr[APB_ADDR_W-1:8] == 8'h01) && (paddr[7:2] < 6'(SH_WORDS))
       |=> (prdata == shadow_at_addr_prev) && !pslverr)
   else $error("shadow read does not return the setup-cycle value");
 
   a_apb_read_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-    setup && !pwrite && (paddr[APB_ADDR_W-1:8] == 8'h02) && (paddr[7:2] < 6'(SH_WORDS))
+    rst_n && setup && !pwrite && (paddr[APB_ADDR_W-1:8] == 8'h02) && (paddr[7:2] < 6'(SH_WORDS))
       |=> (prdata == active_at_addr_prev) && !pslverr)
   else $error("active read does not return the setup-cycle value");
 
   a_apb_read_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    setup && !pwrite && (paddr[APB_ADDR_W-1:2] == 14'h0004)
+    rst_n && setup && !pwrite && (paddr[APB_ADDR_W-1:2] == 14'h0004)
       |=> prdata == {31'd0, commit_pending_prev})
   else $error("COMMIT read does not return the setup-cycle flag");
 
@@ -213,8 +214,9 @@ module lyr_regs_sva
   // --------------------------------------------------------------------------
   a_error_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (done && pwrite && pslverr) |=> (sh_shadow == shadow_prev) && (tables == tables_prev) &&
-      (ctrl_en_q == ctrl_en_prev) && (irq_enable_q == irq_enable_prev))
+    rst_n && done && pwrite && pslverr
+      |=> (sh_shadow == shadow_prev) && (tables == tables_prev) && (ctrl_en_q == ctrl_en_prev) &&
+          (irq_enable_q == irq_enable_prev))
   else $error("write with pslverr changed state");
 
   a_error_no_commit_request :
@@ -230,7 +232,8 @@ module lyr_regs_sva
   else $error("active copy changed outside a commit");
 
   a_active_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_now |=> sh_active == shadow_prev)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && commit_now |=> sh_active == shadow_prev)
   else $error("active copies differ from the shadows of the commit cycle");
 
   a_commit_pulse :
@@ -239,15 +242,17 @@ module lyr_regs_sva
 
   a_commit_pending_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (commit_now && !commit_write) |=> !commit_pending_q)
+    rst_n && commit_now && !commit_write |=> !commit_pending_q)
   else $error("COMMIT.PENDING still set after the commit");
 
   a_commit_pending_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_write |=> commit_pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && commit_write |=> commit_pending_q)
   else $error("COMMIT write lost");
 
   a_commit_done_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_now |=> irq_status_q[IRQ_COMMIT_DONE])
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && commit_now |=> irq_status_q[IRQ_COMMIT_DONE])
   else $error("IRQ_STATUS.COMMIT_DONE not set by the commit");
 
   // --------------------------------------------------------------------------
@@ -265,7 +270,7 @@ module lyr_regs_sva
 
   a_enable_after_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (started && !ctrl_en_q) |=> !ctrl_en_q || check_ok_prev)
+    rst_n && started && !ctrl_en_q |=> !ctrl_en_q || check_ok_prev)
   else $error("CTRL.EN set without a passed enable check");
 
   // Usable compute entry under the active guard
@@ -304,7 +309,7 @@ module lyr_regs_sva
 
   a_irq_set_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (irq_set != '0) |=> (irq_status_q & irq_set_prev) == irq_set_prev)
+    rst_n && (irq_set != '0) |=> (irq_status_q & irq_set_prev) == irq_set_prev)
   else $error("interrupt set lost");
 
   a_irq_clear_by_write :
