@@ -37,13 +37,17 @@ module lyr_droop_sva
   logic                          oc_prev;
   logic [NUM_CLUSTERS-1:0]       bridge_prev;
 
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(past_valid)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      past_valid  <= 1'b0;
       oc_prev     <= 1'b0;
       bridge_prev <= '0;
     end else begin
-      past_valid  <= 1'b1;
       oc_prev     <= oc_alert;
       bridge_prev <= bridge_req;
     end
