@@ -38,19 +38,17 @@ module lyr_telem_sva
   // that compare with the cycle before therefore also need this flag.
   logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      past_valid <= 1'b0;
-    end else begin
-      past_valid <= 1'b1;
-    end
-  end
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(past_valid)
+  );
 
   // --------------------------------------------------------------------------
   // Power valid
   // --------------------------------------------------------------------------
   a_pwr_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |=> !pwr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pwr_valid |=> !pwr_valid)
   else $error("pwr_valid high for more than one cycle");
 
   // A tick seen in a reset cycle starts no attempt, because the reset clears
@@ -112,7 +110,7 @@ module lyr_telem_sva
     cover property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(stale[r]));
 
     c_fresh :
-    cover property (@(posedge clk) disable iff (!rst_n) $fell(stale[r]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $fell(stale[r]));
   end : g_rail
 
   // --------------------------------------------------------------------------
@@ -132,13 +130,14 @@ module lyr_telem_sva
   assert property (@(posedge clk) disable iff (!rst_n) !oc_active |-> (oc_ceiling == FCODE_NONE))
   else $error("inactive overcurrent ceiling is not 255");
 
+  // In the first cycle out of reset the alert of the cycle before counts as
+  // low, its reset value
   a_oc_irq_on_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (irq[IRQ_OC_COMPUTE] == (oc_alert_out[RAIL_COMPUTE] && !$past(
-      oc_alert_out[RAIL_COMPUTE]
-  ))) && (irq[IRQ_OC_UNCORE] == (oc_alert_out[RAIL_UNCORE] && !$past(
-      oc_alert_out[RAIL_UNCORE]
-  ))))
+    (irq[IRQ_OC_COMPUTE] == (oc_alert_out[RAIL_COMPUTE] &&
+                             (!past_valid || !$past(oc_alert_out[RAIL_COMPUTE])))) &&
+    (irq[IRQ_OC_UNCORE] == (oc_alert_out[RAIL_UNCORE] &&
+                            (!past_valid || !$past(oc_alert_out[RAIL_UNCORE])))))
   else $error("overcurrent interrupt not in the cycle the registered alert rises");
 
   c_oc_hold :
