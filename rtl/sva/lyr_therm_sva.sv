@@ -31,13 +31,11 @@ module lyr_therm_sva
 
   logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      past_valid <= 1'b0;
-    end else begin
-      past_valid <= 1'b1;
-    end
-  end
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(past_valid)
+  );
 
   // The disable condition reads rst_n after the edge that releases reset, so
   // the attempts at that edge and the next one run. A check that looks back
@@ -70,7 +68,8 @@ module lyr_therm_sva
   else $error("emergency_shutdown rose without a tripping sample");
 
   a_trip_irq_once :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_trip |-> $rose(emergency_shutdown))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irq_trip |-> past_valid && $rose(emergency_shutdown))
   else $error("trip interrupt outside the first trip cycle");
 
   // ==========================================================================
@@ -138,10 +137,11 @@ module lyr_therm_sva
     else $error("stale zone %0d not held at the floor", z);
 
     c_zone_release :
-    cover property (@(posedge clk) disable iff (!rst_n) $fell(throttling[z]));
+    cover property (@(posedge clk) disable iff (!rst_n) past_valid && $fell(throttling[z]));
 
     c_zone_stale_return :
-    cover property (@(posedge clk) disable iff (!rst_n) $fell(zone_stale[z]) && throttling[z]);
+    cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid && $fell(zone_stale[z]) && throttling[z]);
   end
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
@@ -159,11 +159,8 @@ module lyr_therm_sva
   else $error("thermal settings changed between snapshot and evaluation");
 
   a_throt_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_throt |-> $past(
-      eval
-  ) && ((throttling & ~$past(
-      throttling
-  )) != '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irq_throt |-> past_valid && $past(eval) && ((throttling & ~$past(throttling)) != '0))
   else $error("throttle interrupt without a zone entry");
 
   // ==========================================================================
@@ -181,7 +178,8 @@ module lyr_therm_sva
   else $error("thermal zone event with index %0d", ev_index);
 
   c_trip_with_events :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(emergency_shutdown) && eval);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    past_valid && $rose(emergency_shutdown) && eval);
 
 endmodule
 
