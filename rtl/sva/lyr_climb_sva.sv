@@ -254,13 +254,11 @@ module lyr_climb_sva
   // first cycle, because a reset edge clears what they would see.
   logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      past_valid <= 1'b0;
-    end else begin
-      past_valid <= 1'b1;
-    end
-  end
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(past_valid)
+  );
 
   // Idle: the datapath holds its enables low
   a_idle_enables_low :
