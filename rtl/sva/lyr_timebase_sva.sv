@@ -88,12 +88,13 @@ module lyr_timebase_sva
     end
   end
 
+  lyr_sva_past u_past (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(started)
+  );
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      started <= 1'b0;
-    end else begin
-      started <= 1'b1;
-    end
     timestamp_prev  <= timestamp;
     pair_phase_prev <= pair_phase;
   end
