@@ -438,7 +438,7 @@ module lyr_limit_sva
 
   a_history_kept_after_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (price_valid && cut_now && (error_now < 0)) ##1 !(hold || commit)
+    (rst_n && price_valid && cut_now && (error_now < 0)) ##1 !(hold || commit)
     |=> ((extra == $past(extra)) && (sign_valid == $past(sign_valid))))
   else $error("sign history changed by a strobe after a ceiling cut");
 
@@ -470,7 +470,7 @@ module lyr_limit_sva
   // An error beyond the largest single ask restarts at full rate
   a_full_rate_over_ask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    price_valid && over_now |=> ##1 (extra == '0))
+    rst_n && price_valid && over_now |=> ##1 (extra == '0))
   else $error("extra shift %0d after an error beyond the largest ask", extra);
 
   a_move_in_bound :
@@ -497,10 +497,11 @@ module lyr_limit_sva
   // Coverage
   // --------------------------------------------------------------------------
   c_ceiling_on :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(ceil_active));
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(ceil_active));
 
   c_ceiling_off :
-  cover property (@(posedge clk) disable iff (!rst_n) enable && $fell(ceil_active));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && enable && $fell(ceil_active));
 
   c_fall_spaced :
   cover property (@(posedge clk) disable iff (!rst_n) fell && (evals_since_fall > 1));
