@@ -68,7 +68,7 @@ module lyr_climb_cross_sva
   // The fit takes the lower of H and H_X, and H_X of 65535 leaves it H
   a_limit_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    en_limit |=> ((limit_room <= $past(headroom)) &&
+    rst_n && en_limit |=> ((limit_room <= $past(headroom)) &&
                   (($past(cross_room) == 16'hFFFF) ? (limit_room == $past(headroom))
                                                     : (limit_room <= HEAD_W'($signed({1'b0, $past(cross_room)}))))))
   else $error("fit room %0d is not the lower of H and H_X", limit_room);
