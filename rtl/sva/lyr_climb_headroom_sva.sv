@@ -58,18 +58,18 @@ module lyr_climb_headroom_sva
   // ==========================================================================
   a_mantissa_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    en_scale_first |=> (scale[MUL_W-1] || (limit_n == '0)))
+    rst_n && en_scale_first |=> (scale[MUL_W-1] || (limit_n == '0)))
   else $error("limit mantissa %04h without its top bit", scale);
 
   // A crossing never has less room than the present current term
   a_cross_room_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-    en_cross_room |=> (cross_room >= current_term))
+    rst_n && en_cross_room |=> (cross_room >= current_term))
   else $error("crossing room %0d below the current term %0d", cross_room, current_term);
 
   a_guarded_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    en_current_in |=> (limit_current <= $past(current_limit)))
+    rst_n && en_current_in |=> (limit_current <= $past(current_limit)))
   else $error("guarded current limit %0d above ILIMIT %0d", limit_current, $past(current_limit));
 
 endmodule
