@@ -1562,6 +1562,81 @@ task automatic test_reg_random(input int transfers);
   check_all_registers();
 endtask
 
+// ----------------------------------------------------------------------------
+// One-cycle resets at register-file events
+// ----------------------------------------------------------------------------
+// A reset of one cycle whose edge samples an enable check or a commit. The
+// register model gives the values after reset.
+localparam int unsigned PULSE_AFTER_CTRL   = 0;
+localparam int unsigned PULSE_AT_COMMIT    = 1;
+localparam int unsigned PULSE_AFTER_COMMIT = 2;
+
+task automatic test_reset_1cyc_events();
+  longint      tick;
+  logic [31:0] shadow;
+  logic [31:0] data;
+  bit          hit;
+
+  set_max_cycles(16 * DEFAULT_EPOCH_US * DEFAULT_CYCLES_PER_US);
+
+  for (int point = PULSE_AFTER_CTRL; point <= PULSE_AFTER_COMMIT; point++) begin
+    for (int delay = 0; delay < ((point == PULSE_AFTER_CTRL) ? 3 : 1); delay++) begin
+      regs_quiet_reset();
+
+      if (point == PULSE_AFTER_CTRL) begin
+        // Enable with legal tables, then the reset 0 to 2 cycles after the
+        // write, while the enable check or its result is in flight
+        model_program_legal();
+        u_plant.u_invariants.disarm();
+        check_write(ADDR_CTRL, 32'h1 << CTRL_EN);
+        repeat (delay) @(posedge clk);
+        rst_n <= 1'b0;
+        @(negedge clk);
+        hit = (u_dut.u_regs.check_pending_q === 1'b1) || (u_dut.u_regs.ctrl_en_q === 1'b1);
+        @(posedge clk);
+        rst_n <= 1'b1;
+        u_plant.u_invariants.forget_outstanding();
+      end else begin
+        // New shadow values and a pending commit, then the reset in the cycle
+        // of the epoch tick that takes it, or in the cycle after
+        foreach (reg_model.regs[i]) begin
+          if (reg_model.regs[i].access == ACC_SH && reg_model.regs[i].offset != ADDR_TIMEBASE) begin
+            shadow = ~reg_model.value[reg_model.regs[i].offset];
+            check_write(addr_t'(reg_model.regs[i].offset), shadow);
+          end
+        end
+        check_write(ADDR_COMMIT, 32'h1);
+        tick = DEFAULT_EPOCH_US * DEFAULT_CYCLES_PER_US;
+        wait_until_cycle(tick + ((point == PULSE_AFTER_COMMIT) ? 1 : 0));
+        rst_n <= 1'b0;
+        @(negedge clk);
+        if (point == PULSE_AT_COMMIT) begin
+          hit = (u_dut.u_regs.commit_pending_q === 1'b1) && (u_dut.tick_bus.epoch_tick === 1'b1);
+        end else begin
+          hit = (u_dut.u_regs.commit_pending_q === 1'b0) && (u_dut.cfg_bus.commit === 1'b1);
+        end
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+
+      if (!hit) begin
+        error($sformatf("reset point %0d, delay %0d: the reset edge missed its event", point,
+                        delay));
+      end
+
+      // Reset values from the model
+      @(posedge clk);
+      reg_model = new();
+      apb_read_ok(ADDR_STATUS, data);
+      if (data[STATUS_ENABLED] || data[STATUS_COMMIT_PENDING]) begin
+        error($sformatf("reset point %0d, delay %0d: STATUS 0x%08h", point, delay, data));
+      end
+      wait_until_cycle(2 * DEFAULT_CYCLES_PER_US + 2);
+      check_all_registers();
+    end
+  end
+endtask
+
 // ============================================================================
 // Dispatch
 // ============================================================================
@@ -1585,6 +1660,7 @@ task automatic run_regs_test(input string name, output bit found);
     "reset_mid_traffic_1cyc": test_reset_mid_traffic_cycles(1);
     "reset_mid_traffic_2cyc": test_reset_mid_traffic_cycles(2);
     "reset_mid_traffic_3cyc": test_reset_mid_traffic_cycles(3);
+    "reset_1cyc_events":  test_reset_1cyc_events();
     default: begin
       if (name.len() > 11 && name.substr(0, 10) == "reg_random_") begin
         if (!$value$plusargs("TRANSFERS=%d", transfers)) begin
