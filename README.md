@@ -222,6 +222,7 @@ requirements' figures.
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
+| One-cycle resets in the cycle after a CTRL.EN write (0 to 2 cycles late), at the epoch tick that takes a pending commit and in the cycle after it, each followed by every register against its reset value (`reset_1cyc_events`) | passes in the simulator and in Verilator with every bound checker bound; with the checkers of the earlier tree it fails on `a_active_loaded`, `a_commit_done_irq` and `a_irq_set_wins` | all pass | `make test` |
 | Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 151.0 / 175.0 / 223.6 / 236.6, u_proxy 286.2 / 259.7 / 278.5 / 230.4, u_limit 304.7 / 259.5 / 252.9 / 189.9, u_dvfs 343.5 / 336.2 / 341.8 / 280.2, u_regs 276.7 / 273.7 / 185.8 / 118.0, u_therm 505.0 / 508.2 / 427.9 / 59.4 (the thermal event select `ev_q` from the sensor codes), u_timebase 368.8 / 379.1 / 317.3 / 325.6, u_log 483.6 / 412.3 / 387.2 / 413.2, u_arb 468.3 / 438.9 / 548.6 / 561.4, u_telem 550.3 / 565.4 / 499.3 / 542.0, u_droop 926.4 / 968.2 / 971.8 / 975.1 (ps) | at least 0; +100 ps in u_climb | `make synth` |
 | Flops per unit | u_climb 9148, u_regs 4986, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,193 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 85 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
@@ -237,7 +238,7 @@ requirements' figures.
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 39 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 46; every unit has three rows or more except the RAM wrapper (two); M055 and M056 sit in the crossing fit's poorer-cluster test, M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 23 min 20 s (9,722 s of user CPU) on this tree less the README's figures; one-minute load 2.1 to 10.4, with a gate-level row and synthesis runs sharing the machine | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | not run on this tree; an earlier tree with 8,541 s of user CPU passed in 79 min 57 s. This tree's run on 8 cores took 9,722 s of user CPU, which suggests about 81 minutes on two cores (see known issues) | within 90 minutes | `.ci/run` |
-| RTL size | 16,815 lines in 72 files, plus 4,649 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| RTL size | 16,815 lines in 72 files, plus 4,674 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
@@ -372,8 +373,19 @@ weakness found by a test, a review or by reasoning.
   climber model at every pair end. Rows that leave the limiter's ceiling
   unchecked, the climber rows among them, also give the power model the
   controller's ceiling every microsecond, which λ's cut flag reads.
-- The bound checkers each keep their own one-bit record of a cycle out of
-  reset (`past_valid`), the same six lines in several files.
+- Every property of every file in `rtl/sva/` was read for reset safety. Each
+  look-ahead check (`|=>`, `##n`) starts only in a cycle with `rst_n` high
+  and is disabled by `!rst_n`. Each look-back check (`$past`, `$stable`,
+  `$rose`, `$fell` or a registered copy) starts after one edge out of reset
+  (three for the arbiter's model and `a_est_answers_request`), from the shared
+  flag of `rtl/sva/lyr_sva_past.sv`, a count of edges or `$past(rst_n)`, or it
+  reads only registers that the checker itself resets. The telemetry check
+  `a_pwr_valid_from_tick` looks five cycles back with no such count. It is
+  left so, because the reset clears the power sequence, so `pwr_valid` stays
+  low for the five cycles after any reset edge and the check cannot fire
+  because of reset. The log checker's copy of the FIFO RAM is not reset, and
+  a pop only reads entries written since the last reset. No property was
+  found unsafe and left unfixed.
 - CI was not run on two cores on this tree. Its user CPU on 8 cores grew from
   9,479 s to 9,722 s with the new rows and proofs, which at the earlier
   tree's two-core rate suggests about 81 minutes against the 90-minute
