@@ -159,7 +159,9 @@ Port                    Dir    Width     Description
 -------
 
 The slave follows APB4. A transfer to a flop register completes with no wait
-state: ``pready`` is high in the first access cycle. Read data and the error
+state: ``pready`` is high in the first access cycle. The one exception is a
+write of CTRL, which may wait while the register file holds events for the log
+(section 5.3). Read data and the error
 response of such a transfer are taken in the setup cycle (``psel`` high,
 ``penable`` low) and presented in the access cycle. A read therefore returns
 the register value of the setup cycle. A counter that increments in the setup
@@ -597,17 +599,39 @@ Code  Event         Raised by                                           DATA
                     compute entry                                       after a commit)
 ====  ============  ==================================================  ===================
 
-In each cycle the register file chooses at most one event, which it presents
-in the next cycle. A control event is chosen in its own cycle, that is the
-outcome of an enable check in the check cycle and a disable in the access
-cycle of its CTRL write. A commit event is chosen in the commit cycle, or in
-the first later cycle without a control event. The table error of a commit
-that leaves no usable compute entry is chosen in the first cycle after its
-commit event was chosen that holds no control event. Its EV_COMMIT is
-therefore always logged first, and with no control event near a commit in
-cycle *t* the two events are presented in cycles *t* + 1 and *t* + 2.
-Commits are at least one epoch apart, so the events of one commit are
-presented before the next commit is made.
+The register file presents one event at a time and holds it until the log
+takes it (section 15.4). In each cycle in which its output is empty or taken,
+it chooses at most one event, which it presents from the next cycle. An event
+that is raised and not chosen waits in a pending slot of its kind. There are
+three slots, each holding one event.
+
+============  ======================================================  =====
+Slot          Events                                                  Order
+============  ======================================================  =====
+Control       EV_ENABLE, EV_DISABLE, EV_TABLE_ERR of an enable check  1
+Commit        EV_COMMIT                                               2
+Commit error  EV_TABLE_ERR of a commit                                3
+============  ======================================================  =====
+
+The choice takes the first kind in the order above that has an event, either
+waiting in its slot or raised in that cycle. A control event is raised in its
+own cycle, that is the outcome of an enable check in the check cycle and a
+disable in the access cycle of its CTRL write. A commit raises its EV_COMMIT,
+and its EV_TABLE_ERR when it leaves no usable compute entry, in the commit
+cycle. The EV_COMMIT of a commit is therefore always logged before its table
+error. While the log takes every event and no control event is near a commit
+in cycle *t*, the two events are presented in cycles *t* + 1 and *t* + 2.
+
+A write of CTRL waits in its access phase, with ``pready`` low, while any slot
+holds an event. It completes in the first access cycle in which every slot is
+empty at the start of the cycle, and only then has its effect. A CTRL write
+raises at most one control event, and a commit raises at most one event of
+each commit kind. Commits are at least 200 cycles apart (section 7), and the
+log takes a held event of the register file within the service bound of
+section 15.4 while the FIFO has room. No slot is therefore ever written while
+it holds an event, and no event of the register file is lost while the FIFO
+has room. While the log takes every event, an event waits in its slot for at
+most two cycles, so a CTRL write then waits at most two cycles.
 
 5.4 Shadowed registers
 ----------------------
@@ -3323,13 +3347,14 @@ has its own snapshot, so reads of different accumulators may be interleaved.
 
 Each of the eight sources below presents at most one event per cycle. The
 collector keeps a queue of four events per source and writes at most one
-queue head per cycle into the FIFO, serving the sources in turn. Sources 5 to
-7 receive a ready from the collector and hold an event that is not taken.
+queue head per cycle into the FIFO, serving the sources in turn. Sources 0
+and 5 to 7 receive a ready from the collector and hold an event that is not
+taken.
 
 ======  ========  ==============  =====
 Source  Unit      Codes           Ready
 ======  ========  ==============  =====
-0       regs      0x01 to 0x04    no
+0       regs      0x01 to 0x04    yes
 1       telem     0x10 to 0x12    no
 2       proxy     0x20, 0x21      no
 3       limit     0x30, 0x31      no
@@ -3342,15 +3367,16 @@ Source  Unit      Codes           Ready
 An event of a source without a ready is taken in the cycle it is presented.
 A unit presents at most one event per cycle, so the events that one cause
 raises together, such as EV_COMMIT and EV_TABLE_ERR of a commit (section 5.3),
-are presented and taken in separate cycles in the unit's own order, and each
-is handled by the rules below.
+are presented in separate cycles in the unit's own order, and each is handled
+by the rules below.
 The ready of source *s* is high in cycle *t* + 1 when queue *s* holds fewer
 than four events at the end of cycle *t*, or when the FIFO holds 128 entries
 in cycle *t*. It is low in every reset cycle and in the first cycle after
 reset (section 15.8). An event of source *s* is taken in a cycle with its
 ready high. While the ready is low the unit keeps presenting the same event
 and chooses no new one. Its later events wait in its own pending slots and
-are chosen in the unit's own order once the held event is taken. In the rules
+are chosen in the unit's own order once the held event is taken. The slots
+and the order of the register file are given in section 5.3. In the rules
 of sections 11.7 and 12.6 an event is then sent in the first cycle in which
 the unit's output is empty or taken, and its data is read in that cycle.
 
@@ -3381,9 +3407,9 @@ full the queues keep their events, and they are written once pops make room.
 While the FIFO has room, a queue that holds an event is written after at most
 seven writes from other queues. A head refill takes at most one cycle in
 three, because each pop ends an APB transfer of at least three cycles, so the
-queue is written within 12 cycles. A source therefore loses no event while
-the FIFO has room as long as it presents at most 4 + ⌊\ *n*/12⌋ events in any
-*n* consecutive cycles. A source with a ready can lose an event only in a
+queue is written within 12 cycles. A source without a ready (1 to 4)
+therefore loses no event while the FIFO has room as long as it presents at
+most 4 + ⌊\ *n*/12⌋ events in any *n* consecutive cycles. A source with a ready can lose an event only in a
 cycle that follows one in which the FIFO held 128 entries, because only then
 is its ready high with a full queue. Past the bound, the newest event of the
 full queue is dropped by rule 3.
@@ -3486,13 +3512,13 @@ residency counter, accumulator, snapshot and LOG_DROP to 0. The RAMs are not
 written at reset. A counter word that has not been written since reset or
 the last residency clear reads 0. The first µs tick after reset is counted.
 
-The readies of sources 5 to 7 are low in every cycle in which ``rst_n`` is
-low, the first included, and in the first cycle after reset. No event is
-therefore taken from the thermal, droop or sequencer unit while either side
-is in reset, and an event that such a unit holds when reset begins is lost
+The readies of sources 0 and 5 to 7 are low in every cycle in which ``rst_n``
+is low, the first included, and in the first cycle after reset. No event is
+therefore taken from the register file or the thermal, droop or sequencer
+unit while either side is in reset, and an event that such a unit holds when reset begins is lost
 with the rest of its state. The queue state is cleared only at the edge that
 ends the first reset cycle, so the readies are gated by ``rst_n`` within the
-cycle, as ``pready`` is (section 3.1). Events of sources 0 to 4 in a reset
+cycle, as ``pready`` is (section 3.1). Events of sources 1 to 4 in a reset
 cycle are ignored.
 
 15.9 Meetings
