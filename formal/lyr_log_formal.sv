@@ -82,7 +82,7 @@ module lyr_log_formal
 
   // Sources with a ready, as the log connects them
   localparam logic [NUM_EVENT_SRC-1:0] READY_SOURCES =
-      NUM_EVENT_SRC'((1 << EVS_THERM) | (1 << EVS_DROOP) | (1 << EVS_DVFS));
+      NUM_EVENT_SRC'((1 << EVS_REGS) | (1 << EVS_THERM) | (1 << EVS_DROOP) | (1 << EVS_DVFS));
   localparam int unsigned QUEUE_DEPTH = 4;
 
   logic [NUM_EVENT_SRC-1:0] ready;

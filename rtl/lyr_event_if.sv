@@ -15,11 +15,12 @@ interface lyr_event_if;
   event_t ev_dvfs;
 
   // Units that hold an event until the log takes it
+  logic   ready_regs;
   logic   ready_therm;
   logic   ready_droop;
   logic   ready_dvfs;
 
-  modport regs  (output ev_regs);
+  modport regs  (output ev_regs, input ready_regs);
   modport telem (output ev_telem);
   modport proxy (output ev_proxy);
   modport limit (output ev_limit);
@@ -28,6 +29,6 @@ interface lyr_event_if;
   modport droop (output ev_droop, input ready_droop);
   modport dvfs  (output ev_dvfs, input ready_dvfs);
   modport log   (input ev_regs, ev_telem, ev_proxy, ev_limit, ev_climb, ev_therm, ev_droop, ev_dvfs,
-                 output ready_therm, ready_droop, ready_dvfs);
+                 output ready_regs, ready_therm, ready_droop, ready_dvfs);
 
 endinterface

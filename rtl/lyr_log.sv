@@ -149,7 +149,8 @@ module lyr_log
 
   lyr_log_collect #(
       .DEPTH        (4),
-      .READY_SOURCES(NUM_EVENT_SRC'((1 << EVS_THERM) | (1 << EVS_DROOP) | (1 << EVS_DVFS)))
+      .READY_SOURCES(NUM_EVENT_SRC'((1 << EVS_REGS) | (1 << EVS_THERM) | (1 << EVS_DROOP) |
+                                    (1 << EVS_DVFS)))
   ) u_collect (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -166,6 +167,7 @@ module lyr_log
       .overflow   (overflow)
   );
 
+  assign events.ready_regs  = source_ready[3'(EVS_REGS)];
   assign events.ready_therm = source_ready[3'(EVS_THERM)];
   assign events.ready_droop = source_ready[3'(EVS_DROOP)];
   assign events.ready_dvfs  = source_ready[3'(EVS_DVFS)];
@@ -239,6 +241,6 @@ module lyr_log
   assign unused_inputs = ^{cfg.enable, cfg.log_cfg.event_mask[15:NUM_EVENT_SRC], cfg.arb_cfg.mode,
                            cfg.arb_cfg.fmax, cfg.arb_cfg.fixed, cfg.arb_cfg.uncore_sel,
                            dvfs.running, tick.epoch_tick, tick.pair_phase, addr[15:12],
-                           addr[1:0], source_ready[3'(EVS_CLIMB):3'(EVS_REGS)]};
+                           addr[1:0], source_ready[3'(EVS_CLIMB):3'(EVS_TELEM)]};
 
 endmodule

@@ -57,7 +57,7 @@ class log_model;
   localparam int ACCUMULATORS = 10;
   localparam int FIFO_DEPTH = 128;
   localparam int QUEUE_DEPTH = 4;
-  localparam int FIRST_READY_SOURCE = 5;
+  localparam bit [7:0] READY_SOURCES = 8'b1110_0001;
   localparam int WINDOW_CYCLES = 20;
   localparam longint unsigned ENERGY_MASK = (64'h1 << 48) - 1;
   localparam int DROP_MAX = 'hFFFF;
@@ -173,9 +173,9 @@ class log_model;
     return fifo.size();
   endfunction
 
-  // Sources 0 to 4 have no ready, so their events are always taken
+  // Sources 1 to 4 have no ready, so their events are always taken
   static function bit has_ready(input int source);
-    return source >= FIRST_READY_SOURCE;
+    return READY_SOURCES[source];
   endfunction
 
   function logic [63:0] head();

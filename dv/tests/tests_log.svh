@@ -122,11 +122,12 @@ endfunction
 // Readies of the cycle that ends at this edge
 task automatic log_compare_ready();
   logic ready_seen [NUM_EVENT_SRC];
+  ready_seen[EVS_REGS]  = u_dut.event_bus.ready_regs;
   ready_seen[EVS_THERM] = u_dut.event_bus.ready_therm;
   ready_seen[EVS_DROOP] = u_dut.event_bus.ready_droop;
   ready_seen[EVS_DVFS]  = u_dut.event_bus.ready_dvfs;
-  for (int s = EVS_THERM; s < NUM_EVENT_SRC; s++) begin
-    if (ready_seen[s] !== log_ref.ready[s]) begin
+  for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+    if (log_model::has_ready(s) && ready_seen[s] !== log_ref.ready[s]) begin
       log_mismatch($sformatf("source %0d ready %b, model %0b", s, ready_seen[s], log_ref.ready[s]));
     end
   end
@@ -200,11 +201,12 @@ always @(posedge clk) begin
   logic [15:0] irq_expected;
 
   if (rst_n !== 1'b1) begin
-    if (log_monitor_on && {u_dut.event_bus.ready_therm, u_dut.event_bus.ready_droop,
-                           u_dut.event_bus.ready_dvfs} !== 3'b000) begin
-      log_mismatch($sformatf("readies %b to the therm, droop and dvfs units in a reset cycle",
-                             {u_dut.event_bus.ready_therm, u_dut.event_bus.ready_droop,
-                              u_dut.event_bus.ready_dvfs}));
+    if (log_monitor_on && {u_dut.event_bus.ready_regs, u_dut.event_bus.ready_therm,
+                           u_dut.event_bus.ready_droop, u_dut.event_bus.ready_dvfs} !== 4'b0000)
+    begin
+      log_mismatch($sformatf("readies %b to the regs, therm, droop and dvfs units in a reset cycle",
+                             {u_dut.event_bus.ready_regs, u_dut.event_bus.ready_therm,
+                              u_dut.event_bus.ready_droop, u_dut.event_bus.ready_dvfs}));
     end
     log_ref.reset();
     log_in_access  = 1'b0;
@@ -805,8 +807,8 @@ task automatic test_log_events_all_units();
   wait_cycles(4 * LOG_WINDOW_CYCLES);
   foreach (log_drained[s]) log_drained[s] = 0;
   log_drain(popped);
-  for (int s = EVS_THERM; s < NUM_EVENT_SRC; s++) begin
-    if (log_drained[s] != log_presented[s]) begin
+  for (int s = 0; s < NUM_EVENT_SRC; s++) begin
+    if (log_model::has_ready(s) && log_drained[s] != log_presented[s]) begin
       error($sformatf("source %0d: %0d of %0d events logged", s, log_drained[s], log_presented[s]));
     end
   end
