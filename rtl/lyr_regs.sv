@@ -230,11 +230,12 @@ module lyr_regs
   logic [LOG_WAIT_W-1:0] log_wait_q;
   logic                  log_abort;
   logic                  log_req_q;
+  logic                  ctrl_hold;
 
   // A log that never answers is cut off after the longest allowed wait
   assign log_abort = !log_bus.ready && (log_wait_q == LOG_WAIT_W'(LOG_WAIT_MAX));
 
-  assign ready_int = access_q && (!log_q || log_bus.ready || log_abort);
+  assign ready_int = access_q && (!log_q || log_bus.ready || log_abort) && !ctrl_hold;
   assign complete = psel && penable && ready_int;
 
   assign pready = rst_n && ready_int;
@@ -548,56 +549,76 @@ module lyr_regs
   // ==========================================================================
   // Events
   // ==========================================================================
-  // The source presents one event per cycle. A control event goes first, a
-  // commit event waits for the first cycle without one, and the table error of
-  // a commit that leaves no usable entry waits for the cycle after its commit
-  // event.
-  event_t ev_q;
-  logic   commit_event_wait_q;
-  logic   table_event_wait_q;
-  logic   ctrl_event;
+  // An event the log has not taken stays at the port, and the events raised
+  // meanwhile wait in one slot per kind. The choice takes a control event
+  // first, then the commit event, then the table error of a commit, so a
+  // commit's own events go out in that order.
+  event_t ctrl_request;
+  event_t ctrl_slot_q;
+  event_t ctrl_event;
+  logic   commit_slot_q;
+  logic   table_slot_q;
   logic   commit_event;
   logic   table_event;
+  logic   ev_advance;
+  logic   send_ctrl;
+  logic   send_commit;
+  logic   send_table;
+  event_t ev_q;
 
-  assign ctrl_event   = check_pending_q || disable_now;
-  assign commit_event = commit_now || commit_event_wait_q;
-  assign table_event  = commit_unusable || table_event_wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_event_wait_q <= 1'b0;
-    end else begin
-      commit_event_wait_q <= ctrl_event && commit_event;
+  always_comb begin
+    ctrl_request = '0;
+    if (check_pass) begin
+      ctrl_request.valid = 1'b1;
+      ctrl_request.code  = EV_ENABLE;
+    end else if (check_refuse) begin
+      ctrl_request.valid = 1'b1;
+      ctrl_request.code  = EV_TABLE_ERR;
+      ctrl_request.data  = 16'(check_fail_q);
+    end else if (disable_now) begin
+      ctrl_request.valid = 1'b1;
+      ctrl_request.code  = EV_DISABLE;
     end
   end
 
+  // A new control event never meets one in its slot, because a CTRL write
+  // waits until every slot is empty
+  assign ctrl_event   = ctrl_slot_q.valid ? ctrl_slot_q : ctrl_request;
+  assign commit_event = commit_now || commit_slot_q;
+  assign table_event  = commit_unusable || table_slot_q;
+
+  assign ev_advance   = !ev_q.valid || events.ready_regs;
+  assign send_ctrl    = ev_advance && ctrl_event.valid;
+  assign send_commit  = ev_advance && !ctrl_event.valid && commit_event;
+  assign send_table   = ev_advance && !ctrl_event.valid && !commit_event && table_event;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      table_event_wait_q <= 1'b0;
+      ctrl_slot_q   <= '0;
+      commit_slot_q <= 1'b0;
+      table_slot_q  <= 1'b0;
     end else begin
-      table_event_wait_q <= table_event && (ctrl_event || commit_event);
+      ctrl_slot_q   <= send_ctrl ? '0 : ctrl_event;
+      commit_slot_q <= commit_event && !send_commit;
+      table_slot_q  <= table_event && !send_table;
     end
   end
+
+  // CTRL write wait
+  assign ctrl_hold = write_q && (word_q == {REGION_DIRECT, 6'(DIR_CTRL)}) &&
+                     (ctrl_slot_q.valid || commit_slot_q || table_slot_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ev_q <= '0;
-    end else begin
+    end else if (ev_advance) begin
       ev_q <= '0;
-      if (check_pass) begin
-        ev_q.valid <= 1'b1;
-        ev_q.code  <= EV_ENABLE;
-      end else if (check_refuse) begin
-        ev_q.valid <= 1'b1;
-        ev_q.code  <= EV_TABLE_ERR;
-        ev_q.data  <= 16'(check_fail_q);
-      end else if (disable_now) begin
-        ev_q.valid <= 1'b1;
-        ev_q.code  <= EV_DISABLE;
-      end else if (commit_event) begin
+      if (send_ctrl) begin
+        ev_q <= ctrl_event;
+      end else if (send_commit) begin
         ev_q.valid <= 1'b1;
         ev_q.code  <= EV_COMMIT;
-      end else if (table_event) begin
+      end else if (send_table) begin
         ev_q.valid <= 1'b1;
         ev_q.code  <= EV_TABLE_ERR;
         ev_q.data  <= 16'(1) << TERR_NO_USABLE;

@@ -42,7 +42,15 @@ module lyr_regs_sva
     input irq_vec_t irq_enable_q,
     input irq_vec_t irq_set,
     input irq_vec_t irq_clear,
-    input logic     log_q
+    input logic     log_q,
+
+    input event_t ev,
+    input logic   ev_ready,
+    input logic   ctrl_request,
+    input logic   ctrl_slot,
+    input logic   commit_slot_q,
+    input logic   table_slot_q,
+    input logic   commit_unusable
 );
 
   // --------------------------------------------------------------------------
@@ -54,6 +62,8 @@ module lyr_regs_sva
   logic                         setup;
   logic                         done;
   logic                         log_read_setup;
+  logic                         ctrl_address;
+  logic                         ev_waiting;
   logic                         commit_now;
   int unsigned                  access_cycles;
   logic        [APB_DATA_W-1:0] shadow_at_addr;
@@ -62,6 +72,8 @@ module lyr_regs_sva
   assign setup          = psel && !penable;
   assign done           = psel && penable && pready;
   assign log_read_setup = setup && !pwrite && (paddr[APB_ADDR_W-1:11] == 5'b00001);
+  assign ctrl_address   = (paddr[APB_ADDR_W-1:2] == (APB_ADDR_W - 2)'(DIR_CTRL));
+  assign ev_waiting     = ctrl_slot || commit_slot_q || table_slot_q;
   assign commit_now     = epoch_tick && commit_pending_q;
 
   always_comb begin
@@ -183,8 +195,15 @@ module lyr_regs_sva
   else $error("pslverr without pready");
 
   a_apb_no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) (setup && !log_read_setup) |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (setup && !log_read_setup && !(pwrite && ctrl_address)) |=> pready)
   else $error("wait state on a flop register");
+
+  // A CTRL write waits exactly while an event waits in a slot
+  a_apb_ctrl_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((setup || (penable && !pready)) && psel && pwrite && ctrl_address) |=> (pready == !ev_waiting))
+  else $error("CTRL write wait state against the event slots");
 
   a_apb_log_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) access_cycles <= LOG_WAIT_MAX)
@@ -296,6 +315,31 @@ module lyr_regs_sva
   else $error("commit left no usable compute entry while enabled and TABLE_ERR is not set");
 
   // --------------------------------------------------------------------------
+  // Events to the log
+  // --------------------------------------------------------------------------
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (ev.valid && !ev_ready) |=> ev == $past(ev))
+  else $error("event changed before the log took it");
+
+  a_event_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ev.valid && !ev_ready) |=> (ctrl_slot || !$past(ctrl_slot)) &&
+      (commit_slot_q || !$past(commit_slot_q)) && (table_slot_q || !$past(table_slot_q)))
+  else $error("event chosen while the presented one is held");
+
+  a_event_ctrl_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_request |-> !ctrl_slot)
+  else $error("control event raised with the control slot full");
+
+  a_event_commit_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_now |-> !commit_slot_q)
+  else $error("commit with its event still waiting");
+
+  a_event_table_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_unusable |-> !table_slot_q)
+  else $error("commit table error raised with its slot full");
+
+  // --------------------------------------------------------------------------
   // Interrupts
   // --------------------------------------------------------------------------
   a_irq_registered :
@@ -337,6 +381,13 @@ module lyr_regs_sva
   c_log_wait :
   cover property (@(posedge clk) disable iff (!rst_n) log_q && psel && penable && !pready);
 
+  c_event_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ev.valid && !ev_ready && ev_waiting);
+
+  c_ctrl_write_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite && ctrl_address &&
+    !pready);
+
   c_clear_meets_set :
   cover property (@(posedge clk) disable iff (!rst_n) (irq_set & irq_clear) != '0);
 
@@ -375,5 +426,12 @@ bind lyr_regs lyr_regs_sva u_sva (
     .irq_enable_q    (irq_enable_q),
     .irq_set         (irq_set),
     .irq_clear       (irq_clear),
-    .log_q           (log_q)
+    .log_q           (log_q),
+    .ev              (ev_q),
+    .ev_ready        (events.ready_regs),
+    .ctrl_request    (ctrl_request.valid),
+    .ctrl_slot       (ctrl_slot_q.valid),
+    .commit_slot_q   (commit_slot_q),
+    .table_slot_q    (table_slot_q),
+    .commit_unusable (commit_unusable)
 );
