@@ -44,7 +44,8 @@ in [formal/README.rst](formal/README.rst).
 
 ## Features
 
-- APB4 register file with no wait state for flop registers, byte strobes,
+- APB4 register file with no wait state for flop registers (CTRL excepted
+  while its events wait for the log), byte strobes,
   shadowed policy registers committed atomically at an epoch boundary,
   table-class registers writable only while disabled, an enable check of both
   V/F tables, the safe point and a usable compute entry, a commit while
@@ -110,9 +111,10 @@ in [formal/README.rst](formal/README.rst).
   read-modify-write, per-rail residency in flops, 48-bit energy accumulators
   with a snapshot on the low-word read, and a 128-entry event FIFO in a
   128×64 RAM fed by four-deep per-source event queues served in turn. The
-  thermal, droop and sequencer units hold an event until the log takes it,
-  only a full queue drops and counts, and the queues take nothing while the
-  log is in reset.
+  register file and the thermal, droop and sequencer units hold an event
+  until the log takes it, only a full queue drops and counts, and the queues
+  take nothing while the log is in reset. A CTRL write waits while an event
+  of the register file waits for the log.
 - Arithmetic units (proxy, limiter, climber) hold their register enables low
   between events, measured by an enable census in each bound checker.
 
@@ -302,11 +304,6 @@ weakness found by a test, a review or by reasoning.
   assertions. The pair harness's slot counter is a copy of the budget unit's
   and is not proved equal to it, and the harnesses spell out the slots of the
   208-slot schedule, so a change of the schedule must edit them by hand.
-- The register file has no ready from the event collector. A burst of CTRL
-  writes that enable and disable the controller (two events every four
-  cycles) exceeds the rate for which section 15.4 of the specification
-  bounds the service while the other queues are busy (found by reasoning,
-  not run).
 - Mutant M044 (log FIFO) is waived as equivalent without a proof. It acts
   only in the cycle after an event clear, in which the collector, which
   empties its queues on the clear, never writes. A proof would need the
