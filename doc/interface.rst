@@ -160,12 +160,12 @@ Port                    Dir    Width     Description
 
 The slave follows APB4. A transfer to a flop register completes with no wait
 state: ``pready`` is high in the first access cycle. The one exception is a
-write of CTRL, which may wait while the register file holds events for the log
-(section 5.3). Read data and the error
-response of such a transfer are taken in the setup cycle (``psel`` high,
-``penable`` low) and presented in the access cycle. A read therefore returns
-the register value of the setup cycle. A counter that increments in the setup
-cycle or later is read without that increment.
+write of CTRL, which may wait while the register file holds events for the
+log (section 5.3). Read data and the error response of such a transfer are
+taken in the setup cycle (``psel`` high, ``penable`` low) and presented in
+the access cycle. A read therefore returns the register value of the setup
+cycle. A counter that increments in the setup cycle or later is read without
+that increment.
 
 A write takes effect at the clock edge that ends the access phase. Byte lanes
 whose ``pstrb`` bit is low are left unchanged, also for write-one-to-clear and
@@ -3409,9 +3409,9 @@ seven writes from other queues. A head refill takes at most one cycle in
 three, because each pop ends an APB transfer of at least three cycles, so the
 queue is written within 12 cycles. A source without a ready (1 to 4)
 therefore loses no event while the FIFO has room as long as it presents at
-most 4 + ⌊\ *n*/12⌋ events in any *n* consecutive cycles. A source with a ready can lose an event only in a
-cycle that follows one in which the FIFO held 128 entries, because only then
-is its ready high with a full queue. Past the bound, the newest event of the
+most 4 + ⌊\ *n*/12⌋ events in any *n* consecutive cycles. A source with a
+ready can lose an event only in a cycle that follows one in which the FIFO
+held 128 entries, because only then is its ready high with a full queue. Past the bound, the newest event of the
 full queue is dropped by rule 3.
 
 Each dropped event adds one to LOG_DROP at the end of its cycle, so several
@@ -3515,8 +3515,8 @@ the last residency clear reads 0. The first µs tick after reset is counted.
 The readies of sources 0 and 5 to 7 are low in every cycle in which ``rst_n``
 is low, the first included, and in the first cycle after reset. No event is
 therefore taken from the register file or the thermal, droop or sequencer
-unit while either side is in reset, and an event that such a unit holds when reset begins is lost
-with the rest of its state. The queue state is cleared only at the edge that
+unit while either side is in reset, and an event that such a unit holds when
+reset begins is lost with the rest of its state. The queue state is cleared only at the edge that
 ends the first reset cycle, so the readies are gated by ``rst_n`` within the
 cycle, as ``pready`` is (section 3.1). Events of sources 1 to 4 in a reset
 cycle are ignored.
