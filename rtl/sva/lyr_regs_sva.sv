@@ -206,7 +206,8 @@ module lyr_regs_sva
   else $error("CTRL write wait state against the event slots");
 
   a_apb_log_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) access_cycles <= LOG_WAIT_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(psel && pwrite && ctrl_address) |-> access_cycles <= LOG_WAIT_MAX)
   else $error("log window held more than %0d wait states", LOG_WAIT_MAX);
 
   a_apb_read_shadow :
