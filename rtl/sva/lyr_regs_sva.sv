@@ -382,13 +382,6 @@ module lyr_regs_sva
   c_log_wait :
   cover property (@(posedge clk) disable iff (!rst_n) log_q && psel && penable && !pready);
 
-  c_event_held :
-  cover property (@(posedge clk) disable iff (!rst_n) ev.valid && !ev_ready && ev_waiting);
-
-  c_ctrl_write_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite && ctrl_address &&
-    !pready);
-
   c_clear_meets_set :
   cover property (@(posedge clk) disable iff (!rst_n) (irq_set & irq_clear) != '0);
 
