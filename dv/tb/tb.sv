@@ -514,6 +514,7 @@ module tb;
   `include "tests_climb_price.svh"
   `include "tests_climb_review.svh"
   `include "tests_log.svh"
+  `include "tests_log_regs.svh"
   `include "tests_gls.svh"
 
   initial begin
@@ -552,6 +553,9 @@ module tb;
     end
     if (!found) begin
       run_log_test(test_name, found);
+    end
+    if (!found) begin
+      run_log_regs_test(test_name, found);
     end
     if (!found) begin
       run_gls_test(test_name, found);
