@@ -67,6 +67,15 @@ module lyr_pmc
   lyr_stat_if    stat_bus ();
   lyr_log_bus_if log_bus ();
 
+  // Unit outputs ahead of the reset gate
+  logic [NUM_CLUSTERS-1:0]                  stretch_q;
+  logic [NUM_CLUSTERS-1:0][THROTTLE_W-1:0]  throttle_q;
+  logic [NUM_CLUSTERS-1:0][FCODE_W-1:0]     freq_code_q;
+  logic [NUM_CLUSTERS-1:0]                  freq_req_q;
+  logic [NUM_RAILS-1:0]                     reg_cmd_valid_q;
+  logic                                     irq_q;
+  logic                                     shutdown_q;
+
   // --------------------------------------------------------------------------
   // Register file
   // --------------------------------------------------------------------------
@@ -83,7 +92,7 @@ module lyr_pmc
     .prdata   (prdata),
     .pready   (pready),
     .pslverr  (pslverr),
-    .irq      (irq),
+    .irq      (irq_q),
     .tick     (tick_bus.unit),
     .cfg      (cfg_bus.regs),
     .telem    (telem_bus.regs),
@@ -165,10 +174,10 @@ module lyr_pmc
   lyr_dvfs u_dvfs (
     .clk           (clk),
     .rst_n         (rst_n),
-    .freq_code     (freq_code),
-    .freq_req      (freq_req),
+    .freq_code     (freq_code_q),
+    .freq_req      (freq_req_q),
     .freq_ack      (freq_ack),
-    .reg_cmd_valid (reg_cmd_valid),
+    .reg_cmd_valid (reg_cmd_valid_q),
     .reg_vcode     (reg_vcode),
     .reg_slew      (reg_slew),
     .reg_ack       (reg_ack),
@@ -228,7 +237,7 @@ module lyr_pmc
     .rst_n              (rst_n),
     .therm_code         (therm_code),
     .therm_valid        (therm_valid),
-    .emergency_shutdown (emergency_shutdown),
+    .emergency_shutdown (shutdown_q),
     .cfg                (cfg_bus.therm),
     .tick               (tick_bus.unit),
     .dvfs               (dvfs_bus.therm),
@@ -244,8 +253,8 @@ module lyr_pmc
     .clk            (clk),
     .rst_n          (rst_n),
     .tmargin        (tmargin),
-    .stretch_req    (stretch_req),
-    .throttle_level (throttle_level),
+    .stretch_req    (stretch_q),
+    .throttle_level (throttle_q),
     .cfg            (cfg_bus.droop),
     .tick           (tick_bus.unit),
     .telem          (telem_bus.droop),
@@ -269,5 +278,25 @@ module lyr_pmc
     .log_bus (log_bus.log),
     .stat    (stat_bus.log)
   );
+
+  // --------------------------------------------------------------------------
+  // Outputs idle in reset
+  // --------------------------------------------------------------------------
+  // The flops still hold their power-up values in the first reset cycle,
+  // because reset is synchronous. Each output is gated by rst_n after its flop
+  // to keep that state from reaching a peer.
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      stretch_req[c]    = rst_n && stretch_q[c];
+      throttle_level[c] = rst_n ? throttle_q[c] : '0;
+      freq_code[c]      = rst_n ? freq_code_q[c] : SAFE_FCODE_RESET;
+      freq_req[c]       = rst_n && freq_req_q[c];
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      reg_cmd_valid[r] = rst_n && reg_cmd_valid_q[r];
+    end
+    irq                = rst_n && irq_q;
+    emergency_shutdown = rst_n && shutdown_q;
+  end
 
 endmodule
