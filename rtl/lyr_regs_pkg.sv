@@ -170,7 +170,7 @@ package lyr_regs_pkg;
       SH_REG_TMO_CODE:      return 32'h0002_1010;
       SH_REG_DRAIN:         return 32'h0000_1000;
       SH_CLK_TMO:           return 32'h0400_0040;
-      SH_QUIET:             return 32'h0004_1200;
+      SH_QUIET:             return 32'h0004_1100;
       SH_DROOP_CFG:         return 32'h0064_0410;
       SH_DROOP_TIME:        return 32'h0020_0040;
       SH_CLIMB_CFG0:        return 32'h0800_2814;

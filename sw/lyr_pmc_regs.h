@@ -742,7 +742,7 @@
 #define LYR_PMC_CLK_TMO_RELOCK_TMO_MASK   0xFFFF0000u
 
 #define LYR_PMC_QUIET_OFFSET              0x164u
-#define LYR_PMC_QUIET_RESET               0x00041200u
+#define LYR_PMC_QUIET_RESET               0x00041100u
 #define LYR_PMC_QUIET_WMASK               0x0007FFFFu
 #define LYR_PMC_QUIET_TYPE                LYR_PMC_TYPE_SH
 #define LYR_PMC_QUIET_QUIET_SHIFT         0u
