@@ -226,11 +226,18 @@ high. ``act_count[c]`` is taken in each cycle with ``act_valid[c]`` high.
 
 The block is one reset domain. While ``rst_n`` is low no port accepts a
 transfer: ``pready`` is low and ``freq_ack``, ``reg_ack``, samples, activity
-and sensor valids are ignored. Outputs reset to idle: no stretch, throttle 0,
-``freq_req`` low, ``freq_code`` at the SAFE.FCODE reset value, no regulator
-command, ``irq`` and ``emergency_shutdown`` low. Every register takes its reset
-value. After reset the controller is disabled and commands nothing, and both
-rails are stale (section 8.2).
+and sensor valids are ignored. Outputs are idle in every cycle with ``rst_n``
+low, the first included: no stretch, throttle 0, ``freq_req`` low,
+``freq_code`` at the SAFE.FCODE reset value, no regulator command, ``irq`` and
+``emergency_shutdown`` low. The reset is synchronous, so in the first reset
+cycle the flops behind these ports still hold their power-up state. Each of
+the ports is therefore gated by ``rst_n`` after its flop, as ``pready`` is
+(section 3.1), and ``pslverr`` is gated with ``pready``. ``reg_vcode``,
+``reg_slew`` and ``prdata`` are not gated, because they carry no meaning
+without ``reg_cmd_valid`` or ``pready``.
+
+Every register takes its reset value. After reset the controller is disabled
+and commands nothing, and both rails are stale (section 8.2).
 
 Firmware enables the controller by writing CTRL.EN = 1 (section 5.3). The
 sequencer then waits a quiet period, brings every cluster and rail to the safe
@@ -664,7 +671,7 @@ REG_TMO_CODE        18:16    RETRIES                   2         Retries after t
 REG_DRAIN           15:0     DRAIN                     1000      Acknowledge drain time, 16 cycles
 CLK_TMO             7:0      HOP_TMO                   40        Hop timeout, cycles
 CLK_TMO             31:16    RELOCK_TMO                400       Relock timeout, 16 cycles
-QUIET               15:0     QUIET                     1200      Quiet period, 16 cycles
+QUIET               15:0     QUIET                     1100      Quiet period, 16 cycles
 QUIET               18:16    BRIDGE_LEVEL              4         Throttle level of the bridge
 DROOP_CFG           5:0      DROOP_THRESH              10        Droop threshold
 DROOP_CFG           13:8     DROOP_HYST                4         Droop hysteresis
@@ -714,6 +721,16 @@ Reset values in the table are hexadecimal. Timer fields marked "16 cycles"
 count units of 16 clock cycles (40 ns at 400 MHz). LEAK_V_BASE is a 12-bit
 voltage sample code and LEAK_T_BASE a 10-bit temperature code. CAL_DEAD is in
 the common power unit.
+
+The reset value of QUIET covers the longest regulator timeout and the longest
+relock timeout at the reset values of their registers, because a peer may
+finish a transfer begun before a reset (section 10.5). At reset TMO_BASE is
+256 and TMO_CODE is 16 on either rail, with the slew code at 0. A command over
+255 codes then has N = 256 + 255 × 16 = 4336, and its timeout ends at most
+16 × 4336 + 18 = 69,394 cycles after the issue (section 10.7). A relock times
+out at most 16 × 1024 + 17 = 16,401 cycles after its request. The quiet period
+lasts at least 16 × QUIET + 1 cycles, so QUIET must be at least 4338 (0x10F2).
+The reset value 0x1100 (4352) gives at least 69,633 cycles (174.1 µs).
 
 5.5 Tables
 ----------
@@ -1262,7 +1279,9 @@ during the period and ignores every acknowledge, because a peer may still
 finish a transfer begun before a reset. The one exception is a faulted channel
 whose own request is still high: it takes its acknowledge, because this
 controller started that transfer and the generator holds ``freq_ack`` until
-the request falls. STATUS.QUIET is set meanwhile.
+the request falls. STATUS.QUIET is set meanwhile. The reset value of QUIET
+covers the longest regulator and relock timeouts at the reset values of their
+registers (section 5.4).
 
 Once the table-top lookup has been current for 8 consecutive cycles, it
 counts every cluster without a clock fault at the top
