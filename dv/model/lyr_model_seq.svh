@@ -48,7 +48,7 @@ class seq_config;
     drain      = 'h1000;
     hop_tmo    = 'h40;
     relock_tmo = 'h400;
-    quiet      = 'h1200;
+    quiet      = 'h1100;
   endfunction
 
   function void set_entry(int rail, int index, int vcode, int fcode);

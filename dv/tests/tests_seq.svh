@@ -631,7 +631,7 @@ task automatic seq_reset_and_reenable();
   program_vf_tables(entries, entries);
   set_safe(fcode_t'(SEQ_SAFE_FCODE), vcode_t'(SEQ_SAFE_VCODE_C), vcode_t'(SEQ_SAFE_VCODE_U));
   seq_write_rail_cfg(SEQ_GUARD_C, SEQ_SLEW);
-  seq_cfg.quiet = 'h1200;
+  seq_cfg.quiet = 'h1100;
   foreach (seq_cfg.fixed[c]) seq_cfg.fixed[c] = 'h20;
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   seq_enable();
