@@ -309,6 +309,33 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Outputs idle in reset
+  // ==========================================================================
+  // Checked on the falling edge of every cycle with rst_n low, so the first
+  // half cycle from time 0 counts. One error is reported per reset.
+  localparam logic [FCODE_W-1:0] SAFE_FCODE_AT_RESET = 8'h10;
+
+  bit reset_idle_reported;
+
+  initial reset_idle_reported = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      reset_idle_reported = 1'b0;
+    end else if (!reset_idle_reported) begin
+      if (stretch_req !== '0 || throttle_level !== '0 || freq_req !== '0 ||
+          freq_code !== {NUM_CLUSTERS{SAFE_FCODE_AT_RESET}} || reg_cmd_valid !== '0 ||
+          irq !== 1'b0 || emergency_shutdown !== 1'b0 || apb.pready !== 1'b0) begin
+        reset_idle_reported = 1'b1;
+        error($sformatf({"output not idle in reset: stretch %h throttle %h freq_req %h ",
+                         "freq_code %h reg_cmd_valid %h irq %b shutdown %b pready %b"},
+                        stretch_req, throttle_level, freq_req, freq_code, reg_cmd_valid, irq,
+                        emergency_shutdown, apb.pready));
+      end
+    end
+  end
+
+  // ==========================================================================
   // APB master
   // ==========================================================================
   // The bus is driven on the falling edge, half a cycle clear of the edge
