@@ -1460,22 +1460,6 @@ task automatic clb_release_ack(input int cluster);
   end
 endtask
 
-// A random start state may have sent the plant a clock request before reset.
-// The relock ends a few us later, and the generators are then put back at the
-// plant's start point, because a code above the table top trips the plant's
-// invariants at the first rail command.
-task automatic clb_plant_clocks_home();
-  wait_us(10);
-  u_plant.g_cluster[0].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[1].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[2].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[3].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[4].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[5].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[6].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[7].u_clkgen.set_point(128, 0);
-endtask
-
 // Lands the commit on the next tick of the given kind, written half an epoch
 // before it
 task automatic clb_commit_at(input bit mid);
@@ -1607,7 +1591,6 @@ task automatic test_climb_random(input int seed);
   logic [31:0] data;
 
   void'($urandom(seed));
-  clb_plant_clocks_home();
   clb_setup("dv/tests/cases/climb_random.scn", MODE_CLIMB,
             PWR_SAFE_FCODE + $urandom_range(120));
   steps = 8 + $urandom_range(4);

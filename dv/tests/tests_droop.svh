@@ -1029,17 +1029,6 @@ endtask
 // ============================================================================
 // Random droop stimulus
 // ============================================================================
-function automatic void drp_plant_clocks_home();
-  u_plant.g_cluster[0].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[1].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[2].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[3].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[4].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[5].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[6].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[7].u_clkgen.set_point(128, 0);
-endfunction
-
 function automatic droop_config drp_random_settings();
   droop_config next;
   next              = new();
@@ -1067,12 +1056,6 @@ task automatic test_droop_random(input int seed);
   run_us = 400;
   set_max_cycles(longint'(run_us + 600) * CYCLES_PER_US);
 
-  // A random start state may have sent the plant a clock request or a
-  // regulator command in the cycle before reset. It is let finish, and the
-  // clocks are put back where the plant starts them, because a code above
-  // the table top breaks the table rule before the controller has run.
-  wait_cycles(4000);
-  drp_plant_clocks_home();
   drp_start();
   settings = drp_random_settings();
   settings.stretch = 1'b1;

@@ -518,22 +518,6 @@ task automatic log_move_points(input int count, input int gap_cycles);
   end
 endtask
 
-// Before the first reset a random start state may have sent the plant's
-// clock generators above the table, where the plant's invariants would flag
-// them at the first rail command. A relock begun then ends up to a few µs
-// after reset, so the generators are set once it has.
-task automatic log_plant_known_point();
-  wait_us(10);
-  u_plant.g_cluster[0].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[1].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[2].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[3].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[4].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[5].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[6].u_clkgen.set_point(128, 0);
-  u_plant.g_cluster[7].u_clkgen.set_point(128, 0);
-endtask
-
 task automatic log_wait_tick();
   do @(posedge clk); while (u_dut.tick_bus.us_tick !== 1'b1);
 endtask
@@ -1249,7 +1233,6 @@ task automatic test_log_random();
   set_max_cycles(3_000_000);
   log_reset();
   log_forget_energy();
-  log_plant_known_point();
   cycles_per_us = ($urandom_range(1) == 0) ? 20 + $urandom_range(30) : 200 + $urandom_range(200);
   note($sformatf("%0d cycles per µs", cycles_per_us));
   log_force_proxy();

@@ -1104,12 +1104,6 @@ task automatic test_proxy_random(input int seed);
   proxy_config cfg;
 
   void'($urandom(seed));
-
-  // A random start state may have started plant relocks before the reset,
-  // so the clocks are put back at a known point once those have ended
-  wait_cycles(4 * seq_cfg.relock_cycles() / 16);
-  seq_clock_start(128);
-  u_plant.u_invariants.forget_outstanding();
   prx_setup("dv/tests/cases/prx_steady.scn", 0.7 + real'($urandom_range(60)) / 100.0);
   for (int round = 0; round < 4; round++) begin
     prx_random_activity();

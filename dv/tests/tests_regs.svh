@@ -1509,11 +1509,6 @@ task automatic test_reg_random(input int transfers);
   longint           epoch_cycles;
   logic      [31:0] timebase;
 
-  // With a random start state the DUT drives random commands until the first
-  // reset edge, and the plant would answer them later as unexpected
-  // acknowledges. The plant's acknowledges are masked for this test.
-  freq_ack_block = '1;
-  reg_ack_block  = '1;
   regs_quiet_reset();
   set_max_cycles(longint'(transfers) * 400 + 2_000_000);
 

@@ -691,8 +691,6 @@ task automatic test_therm_random(input int seed);
   void'($urandom(seed));
   run_us = 500;
   set_max_cycles(longint'(run_us + 800) * CYCLES_PER_US);
-  wait_cycles(4000);
-  drp_plant_clocks_home();
   thm_start();
   for (int s = 0; s < NUM_SENSORS; s++) u_plant.u_thermal.force_sensor(s, 380 + $urandom_range(120));
   u_plant.u_thermal.noise_codes = $urandom_range(3);
