@@ -321,15 +321,15 @@ weakness found by a test, a review or by reasoning.
   unknown. A cluster whose table top is below 128 then settles one code below
   its grant (`grant_at_table_top_below_128`), by the rule of the
   specification, section 10.3.
-- Reset is synchronous, so a random start state can send a regulator command
-  or a clock request in the cycle before the first reset edge (specification,
-  section 4). The regulator model can answer it after the quiet period ends,
-  and a relock can leave a cluster above the table top, which the start-up
-  does not allow for (section 10.5). The testbenches let the plant finish
-  such a transfer and put it back at its start point before the controller
-  is enabled. In silicon the reset value of QUIET (184 µs) does not cover the
-  regulator model's slowest answer (about 204 µs, code 0 to 255 at slew 0),
-  and `reg_cmd_valid` and `freq_req` are not gated by `rst_n`.
+- The regulator model at slew 0 moves 0.8 µs per code, about 204 µs from code
+  0 to 255. The regulator timeout at the reset values of REG_TMO and
+  REG_TMO_CODE allows 0.64 µs per code (173.4 µs over 255 codes), and the
+  quiet period at the reset value of QUIET (0x1100) lasts 174.1 µs. The reset
+  value of QUIET covers the timeouts, as the specification requires (section
+  5.4), but not a regulator slower than they allow. Firmware that programs
+  longer timeouts for a slower regulator must also write and commit a longer
+  QUIET before the first enable after a reset, because a transfer begun
+  before the reset may still end during the quiet period.
 - The exclusion of the sequencer state case's default arm
   (`rtl/lyr_dvfs_ctrl.sv`) is counted by `+RANDSTATE` rows, which can start
   the 3-bit state register at 6 or 7 and evaluate the case at time 0, before
