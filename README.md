@@ -222,7 +222,7 @@ requirements' figures.
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 151.0 / 175.0 / 223.6 / 236.6, u_proxy 286.2 / 259.7 / 278.5 / 230.4, u_limit 304.7 / 259.5 / 252.9 / 189.9, u_dvfs 343.5 / 336.2 / 341.8 / 280.2, u_regs 276.7 / 273.7 / 185.8 / 118.0, u_therm 505.0 / 508.2 / 427.9 / 59.4 (the thermal event select `ev_q` from the sensor codes), u_timebase 368.8 / 379.1 / 317.3 / 325.6, u_log 483.6 / 412.3 / 387.2 / 413.2, u_arb 468.3 / 438.9 / 548.6 / 561.4, u_telem 550.3 / 565.4 / 499.3 / 542.0, u_droop 926.4 / 968.2 / 971.8 / 975.1 (ps) | at least 0; +100 ps in u_climb | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 97.1 / 87.7 / 206.6 / 127.8 (see known issues), u_proxy 219.5 / 256.5 / 230.6 / 275.4, u_limit 219.5 / 277.4 / 246.2 / 186.6, u_dvfs 444.4 / 364.8 / 410.7 / 337.8, u_regs 235.4 / 420.5 / 245.9 / 268.1, u_therm 469.2 / 485.2 / 474.4 / 546.2, u_timebase 342.5 / 348.1 / 366.8 / 370.6, u_log 349.3 / 355.9 / 240.8 / 316.9, u_arb 446.8 / 538.3 / 492.4 / 380.5, u_telem 523.1 / 567.2 / 537.2 / 574.1, u_droop 970.3 / 1009.2 / 917.6 / 996.1, output ports 604.7 / 745.8 / 576.1 / 771.0 (`pslverr` from `rst_n`; the outputs gated by `rst_n` in reset 655.1 / 811.4 / 804.5 / 808.5) (ps) | at least 0; +100 ps in u_climb | `make synth` |
 | Flops per unit | u_climb 9148, u_regs 4986, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,193 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 85 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
 | Layout, whole block, ASAP7, 400 MHz, after route | die 50,136 µm², core 49,174 µm², utilization 47.3 %, 166,621 cells, 28,192 flops, 2 macros | none given | `make pnr` |
@@ -346,11 +346,16 @@ weakness found by a test, a review or by reasoning.
   relies on the budget driving zero outside its own slots and on its slots
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
-- Synthesis at `SYNTH_SEED` 3 leaves the thermal unit's event select (`ev_q`,
-  from the sensor codes) at +59.4 ps and the register file at +118.0 ps,
-  against +427.9 ps or more and +185.8 ps or more at the other three seeds,
-  with no change of logic in either unit. Every unit meets the clock at every
-  seed, but these paths are not closed with margin.
+- Synthesis leaves the climber at +97.1 ps and +87.7 ps at `SYNTH_SEED` 0 and
+  1, against its target of +100 ps (+206.6 ps and +127.8 ps at seeds 2 and
+  3). The climber's logic did not change when the outputs were gated by
+  `rst_n` at the top, and the tree before that gave +151.0 ps or more at every
+  seed. The worst paths run inside the climber (a shadow register through the
+  gradient's filter at seed 0, the sequencer's digit at seed 1), so the loss
+  comes from the gate order of synthesis, not from the new gates.
+- The layout, routed slack, hold buffer, routed equivalence, gate-level and
+  power figures were measured on the tree before the outputs were gated by
+  `rst_n`, and `make pnr` was not run again since.
 - `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed at gate
   level from unknown flop values on the layout of an earlier tree, whose
   climber and λ did not yet have the rules of R21 to R28 and whose sequencer
@@ -386,6 +391,6 @@ weakness found by a test, a review or by reasoning.
 - No release is named: `climb_opt_exchange` misses 97 % at its second seed,
   `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r25_knee_member` and
   `climb_r27_settled_steps` fail, the current side of R28 is not built as the
-  review's case needs, `make coverage` was not run over every row, and the
-  gate-level sequencing and climber rows were not run on this tree's
-  layout.
+  review's case needs, `make coverage` was not run over every row, the
+  climber misses its synthesis margin at two seeds, and the gate-level
+  sequencing and climber rows were not run on this tree's layout.
