@@ -14,6 +14,7 @@ import concurrent.futures
 import hashlib
 import json
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -46,6 +47,7 @@ def log_part(name, event, extra=""):
 # Build
 # ----------------------------------------------------------------------------
 SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".f", ".c", ".h", ".cpp", ".vlt")
+EVERY_CYCLE = re.compile(r"^void \w+___(?:ico|act|nba)_(?:sequent|comb)__", re.M)
 
 
 def fingerprint(command, cxx_opt):
@@ -68,18 +70,19 @@ def build_command(top, out, verilator, flags, extra):
                                          "--top-module", top]
 
 
-def reusable_build(top, out, verilator, flags, cxx_opt, extra=()):
+def reusable_build(top, out, verilator, flags, cxx_opt, extra=(), global_opt=None):
     """True when the last build of top was made from the same command and sources."""
     stamp = out / top / "build.stamp"
     binary = out / top / "obj" / f"V{top}"
     if not (stamp.is_file() and binary.is_file()):
         return False
     command = build_command(top, out, verilator, flags, extra)
-    return stamp.read_text().strip() == fingerprint(command, cxx_opt)
+    return stamp.read_text().strip() == fingerprint(command, f"{cxx_opt} {global_opt or cxx_opt}")
 
 
-def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
+def build(top, out, verilator, flags, cxx_opt, jobs, extra=(), global_opt=None):
     """Verilate and compile one testbench; returns (top, built)."""
+    global_opt = global_opt or cxx_opt
     obj = out / top / "obj"
     (out / top / "build.stamp").unlink(missing_ok=True)
     shutil.rmtree(out / top / "runs", ignore_errors=True)
@@ -93,7 +96,7 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
         log.write_text(f"no file list for {top}: {filelist}\n")
         return top, False
     command = build_command(top, out, verilator, flags, extra)
-    stamp = fingerprint(command, cxx_opt)
+    stamp = fingerprint(command, f"{cxx_opt} {global_opt}")
     with log.open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
@@ -101,18 +104,20 @@ def build(top, out, verilator, flags, cxx_opt, jobs, extra=()):
             if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode:
                 return top, False
 
-        # The testbench module's own files hold its test process as one coroutine
-        # of several megabytes, which takes four to nine minutes to compile at
-        # -O1. They are compiled without optimisation, against the unoptimised
-        # precompiled header.
+        # The testbench module's test process is one coroutine of several
+        # megabytes, which takes four to nine minutes to compile at -O1. The
+        # files that hold only that process are compiled without optimisation,
+        # against the unoptimised precompiled header. The testbench's clocked
+        # and combinational blocks run every cycle, so their files stay at -O1.
         unoptimised = sorted(path.with_suffix(".o").name
                              for path in obj.glob(f"{prefix}_{top}__[0-9]*.cpp")
-                             if not path.stem.endswith("__Slow"))
+                             if not path.stem.endswith("__Slow") and
+                             not EVERY_CYCLE.search(path.read_text(errors="replace")))
         # Each compile waits for a job slot, ahead of the other runners, because
         # this build and its rows are the longest path of a check.
         slot = f"{sys.executable} {Path(__file__).resolve().parent / 'jobslots.py'} --first"
         rules = [f"include {prefix}.mk", f"OPT_FAST   = {cxx_opt}", "OPT_SLOW   =",
-                 f"OPT_GLOBAL = {cxx_opt}", f"OBJCACHE   = {slot}"]
+                 f"OPT_GLOBAL = {global_opt}", f"OBJCACHE   = {slot}"]
         if unoptimised:
             names = " ".join(unoptimised)
             rules += [f"{names}: OPT_FAST = $(OPT_SLOW)",
@@ -240,11 +245,12 @@ def build_and_run(rows, out, args, extra=(), plusargs=(), outputs=()):
         for top in tops:
             if args.no_build or (args.resume and reusable_build(top, out, args.verilator,
                                                                 args.build_flags, args.cxx_opt,
-                                                                extra)):
+                                                                extra, args.cxx_opt_global)):
                 builds.append(kept(top))
             else:
                 builds.append(builder.submit(timed_build, top, out, args.verilator,
-                                             args.build_flags, args.cxx_opt, args.jobs, extra))
+                                             args.build_flags, args.cxx_opt, args.jobs, extra,
+                                             args.cxx_opt_global))
         started = []
         for future in concurrent.futures.as_completed(builds):
             top, status = future.result()
@@ -281,6 +287,7 @@ def add_arguments(parser):
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--build-flags", required=True)
     parser.add_argument("--cxx-opt", default="-O1")
+    parser.add_argument("--cxx-opt-global", help="for the Verilator runtime (default --cxx-opt)")
     parser.add_argument("--no-build", action="store_true", help="reuse the last build")
     parser.add_argument("--resume", action="store_true",
                         help="keep an unchanged build and the rows already run on it")
