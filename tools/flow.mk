@@ -89,7 +89,7 @@ vtest-run:
 	$(PYTHON) scripts/coverage.py $(foreach l,$(VTEST_LIST),--list $(l)) --build $(VTEST_DIR) \
 	  --jobs $(JOBS) --timeout $(VTEST_TIMEOUT) --verilator $(VERILATOR) \
 	  --coverage-tool verilator_coverage --build-flags "$(VTEST_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" \
-	  --rtl-list $(RTL_F) --results $(VTEST_DIR)/results.tsv
+	  --cxx-opt-global="$(COV_CXX_GLOBAL)" --rtl-list $(RTL_F) --results $(VTEST_DIR)/results.tsv
 
 # ----------------------------------------------------------------------------
 # Elaboration checks: gatesyn lint under the chip rules
@@ -144,12 +144,16 @@ COV_BUDGET  ?= 0
 
 # Verilator itself runs at -O0, which changes no coverage point and saves a
 # minute per build. The C++ compiler runs at -O1, which runs the rows about
-# three times faster than -O0. The script keeps the testbench's largest files
-# at -O0, because they alone take over nine minutes at -O1. Warnings stay
-# visible but do not stop the build, because lint holds the design to -Wall.
-COV_FLAGS   ?= --main --exe --timing --assert -Wno-fatal --coverage-line --coverage-expr \
-               --coverage-user -O0 --output-split 20000
-COV_CXX_OPT ?= -O1
+# three times faster than -O0. The script keeps the files that hold only the
+# testbench's test process at -O0, because they alone take over nine minutes
+# at -O1. The Verilator runtime is compiled at -O2, because its assertion
+# control lookup runs for every assertion on every cycle and is the rows'
+# costliest function. Warnings stay visible but do not stop the build,
+# because lint holds the design to -Wall.
+COV_FLAGS      ?= --main --exe --timing --assert -Wno-fatal --coverage-line --coverage-expr \
+                  --coverage-user -O0 --output-split 20000
+COV_CXX_OPT    ?= -O1
+COV_CXX_GLOBAL ?= -O2
 
 .PHONY: coverage-run
 coverage-run:
@@ -158,5 +162,6 @@ coverage-run:
 	$(PYTHON) scripts/coverage.py $(foreach l,$(REGRESS_LIST) $(SEEDS_LIST),--list $(l)) --build $(COV_DIR) \
 	  --jobs $(JOBS) --timeout $(COV_TIMEOUT) --resume --budget $(COV_BUDGET) \
 	  --verilator $(VERILATOR) --coverage-tool verilator_coverage \
-	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --rtl-list $(RTL_F) \
+	  --build-flags "$(COV_FLAGS)" --cxx-opt="$(COV_CXX_OPT)" --cxx-opt-global="$(COV_CXX_GLOBAL)" \
+	  --rtl-list $(RTL_F) \
 	  --results $(COV_DIR)/results.tsv
