@@ -156,11 +156,14 @@ line, branch and cover-point coverage (`make vtest`): every droop and thermal
 row, the directed test of every cover point and short rows of every other
 unit. `make vtest` fails when line or branch coverage of the RTL is below
 90 % after the exclusions of `dv/coverage_waivers.tsv` (each with its
-reason), or when a cover point of the bound checkers is unhit. Both runners
-judge rows by one definition, `scripts/verdict.py`. `+RANDSTATE` rows start
-from random flop values in both simulators. The climber's target rows run in
-CI at the shipped LFSR seed. Their rows at the second and third seeds (the
-suffixes `_seed2` and `_seed3`: every `climb_opt_*` scenario, both
+reason), or when a cover point of the bound checkers is unhit. In the
+Verilator build the design, the checkers and the testbench's clocked and
+combinational blocks are compiled at `-O1`, the files that hold only the
+testbench's test process at `-O0`, and the Verilator runtime at `-O2`. Both
+runners judge rows by one definition, `scripts/verdict.py`. `+RANDSTATE`
+rows start from random flop values in both simulators. The climber's target
+rows run in CI at the shipped LFSR seed. Their rows at the second and third
+seeds (the suffixes `_seed2` and `_seed3`: every `climb_opt_*` scenario, both
 energy-efficiency targets, `climb_r6_effic_knee` and `climb_r7_range`) are in
 `dv/seeds.list` and run by `make test-seeds`, outside CI. `elab` checks the
 whole design for latches, combinational loops and undriven or multiply driven
@@ -364,7 +367,16 @@ weakness found by a test, a review or by reasoning.
 - The Verilator testbench's test process is about 121 MB of C++ compiled at
   `-O0`, because Verilator inlines every testbench task, and every one of the
   build's 432 files loads a 282 MB precompiled header. The build is the
-  longest single job of CI.
+  longest single job of CI. This Verilator does not take `no_inline` for
+  tasks from a control file, and at its default optimisation, with module
+  inlining off, it had not finished converting `tb` after five minutes of
+  CPU, so the build was left as it is. The runtime's assertion control
+  lookup, called for every assertion on every cycle, is the costliest
+  function of a Verilator row (a fifth to a quarter of its CPU). Compiling
+  the runtime at `-O2` and the testbench's clocked and combinational blocks
+  at `-O1` took the CPU of the 74 rows from 2,974 s to 2,678 s, for about
+  28 s more of build CPU over the three builds, with the same verdicts,
+  coverage figures and cover-point hit counts.
 - In the top-level testbench the limiter model takes the climber's price
   strobe, asks and headroom from the design, and the climber model takes λ
   from the design, so the λ loop is checked one unit at a time. The strobe,
