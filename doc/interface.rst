@@ -2703,6 +2703,23 @@ On the unsigned multiplier ``G_T,p · C'`` is formed as ``|G_T,p| · C'`` and
 takes the sign of ``G_T,p``, while ``D · C'`` and ``G' · G_P,p`` have
 unsigned operands.
 
+A cluster that meets the first three conditions but not the last is still
+poorer when it is in the held set *K*. A computation that takes a crossing up
+in cap-and-climb mode sets *K* to the clusters other than its *b* that met all
+four conditions in it, and every other computation empties *K*. *K* is also
+emptied when the climber starts. A cluster counted only through *K* does
+not enter the next *K*, so the hold lasts one pair.
+
+The hold is needed because ``G_X / C_X`` is formed from one pair's raw terms
+while a poorer cluster's ratio comes from its filtered gradients. A poorer
+cluster whose ratio, with the dead band, lies within about 2 % of the
+crossing's price can leave the set in one pair through the noise in ``q_c``
+and ``D_R`` alone. The crossing then could not fit, asked nothing, and λ fell
+by the unused headroom at the full rate. In the exchange scenario at its
+second LFSR seed this undid four pairs of λ's climb, and the poorer clusters
+stepped down only at pair 26, at 95.3 % of the optimum. A crossing that
+misses two pairs in turn is still refused.
+
 The crossing could fit when both of the following hold, exact and signed:
 
 - ``H + F ≥ C_min``, with *H* the headroom of section 14.7.1 including the
@@ -2962,7 +2979,7 @@ Current term, power per voltage code at the limit    *E* + 132 to *E* + 152
 Estimate request, product ``U_2 · Δ_V``              *E* + 392
 Estimates taken                                      *W*, *E* + 393 to *E* + 2440
 Room at the target voltage ``H_X``                   at *W* + 2
-Crossing fit, clamps and parked members              at *W* + 69
+Crossing fit, clamps, parked members, *K*            at *W* + 69
 Asks, largest ask and room                           at *W* + 84
 Base codes, requests, CLIMB_STATUS, CLIMB_PAIRS,     at *Z* = *W* + 208
 PAIR_DISCARD, step after a park or a cut, interrupt
