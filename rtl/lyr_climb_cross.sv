@@ -559,7 +559,9 @@ module lyr_climb_cross
   // ==========================================================================
   // Best member, poorer clusters and the fit
   // ==========================================================================
-  logic fits;
+  logic                    fits;
+  logic [NUM_CLUSTERS-1:0] poorer;
+  logic [NUM_CLUSTERS-1:0] held_q;
 
   lyr_climb_fit #(
       .PROD_W (PROD_W),
@@ -593,7 +595,9 @@ module lyr_climb_cross
       .rail_cost       (rail_cost),
       .headroom        (headroom),
       .cross_room      (cross_room),
+      .held            (held_q),
       .winner          (winner_q),
+      .poorer          (poorer),
       .fits            (fits)
   );
 
@@ -613,8 +617,17 @@ module lyr_climb_cross
       take_up_q    <= 1'b0;
       clamp_q      <= '0;
       parked_now_q <= '0;
+      held_q       <= '0;
     end else if (en_clamp) begin
       take_up_q <= taken_up;
+      // A taken crossing keeps its poorer set for the next fit, so the noise
+      // in one pair's raw price cannot drop a poorer cluster and stop the asks
+      held_q    <= '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (taken_up && !effic && (CLUSTER_IDX_W'(c) != winner_q[MATCHES-1])) begin
+          held_q[c] <= poorer[c];
+        end
+      end
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (member_q[c] && cand_up_q && !taken_up) begin
           clamp_q[c] <= entry_top;

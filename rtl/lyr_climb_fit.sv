@@ -41,9 +41,11 @@ module lyr_climb_fit
     input logic        [          15:0]   rail_cost,
     input logic signed [    HEAD_W-1:0]   headroom,
     input logic        [          15:0]   cross_room,
+    input logic        [NUM_CLUSTERS-1:0] held,
 
     // Match winners, the last the best member, and the fit
     output logic [MATCHES-1:0][CLUSTER_IDX_W-1:0] winner,
+    output logic [       NUM_CLUSTERS-1:0]        poorer,
     output logic                                  fits
 );
 
@@ -227,7 +229,8 @@ module lyr_climb_fit
   assign en_limit     = post_on && (slot == SLOT_LIMIT);
   assign en_spare     = post_on && (slot == SLOT_SPARE);
   assign en_room     = post_on && (slot == SLOT_ROOM);
-  assign counted     = seen_free && poorer_q[seen_index] && (seen_index != best);
+  assign counted     = seen_free && (seen_index != best) &&
+                       (poorer_q[seen_index] || (held[seen_index] && eligible[seen_index]));
   assign en_room_sum = en_room || counted;
 
   always_ff @(posedge clk) begin
@@ -265,6 +268,7 @@ module lyr_climb_fit
   end
 
   assign winner = winner_q;
+  assign poorer = poorer_q;
   assign fits   = room_q >= room_t'({1'b0, product[PART_W-1:0]});
 
 endmodule

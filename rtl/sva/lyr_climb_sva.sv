@@ -113,8 +113,9 @@ module lyr_climb_sva
   // full-step targets, their top,
   // entry needed, request, members, estimates, rail difference, mean, rail
   // cost, allowed, latest, weight, headroom, gain, compare, λ tests, crossing
-  // decision and clamp, level target, rise flag, level top, level sum, level
-  // entry, level left, level rest, rest product, chosen level, spread sums,
+  // decision, clamp and held poorer set, level target, rise flag, level top,
+  // level sum, level entry, level left, level rest, rest product, chosen
+  // level, spread sums,
   // spread, spread times δ, level decode, crossing product decode, level
   // select, full-step cost, asks, largest ask and headroom for λ, current
   // limit and latest current times n, current room, room times voltage,
@@ -126,7 +127,7 @@ module lyr_climb_sva
   // ask, poorer flags and the crossing members
   localparam int unsigned BUDGET_W[BUDGET_GROUPS] = '{
       117 + 8 * FCODE_W + 3 * SAMPLE_W + GAIN_W + 1, 1, 16 + FCODE_W, 4, 12, 9, NUM_CLUSTERS * FCODE_W, FCODE_W, VF_IDX_W, 17, 27, 37, 49, 32,
-      16, 32, 32, 64, 67, 28, 30, 2, 73, 31, 1, FCODE_W, 28, 9 + VCODE_W, 34, 16, 32, 33, 36, 16, 20,
+      16, 32, 32, 64, 67, 28, 30, 2, 73 + NUM_CLUSTERS, 31, 1, FCODE_W, 28, 9 + VCODE_W, 34, 16, 32, 33, 36, 16, 20,
       8, 7, 43, 28, 3 * PWR_W + 7, SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W, 16, 16, 16,
       SAMPLE_W + COUNT_W, SAMPLE_W + COUNT_W,
       2 * MUL_W + 18, 2 * 18, 26, 26, 27, 4, 2 * MUL_W, 32, 7 * 3, 32, 33, 39, 35,
