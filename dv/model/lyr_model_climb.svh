@@ -271,6 +271,7 @@ class climb_pair_record;
   bit       fits;
   int       best_member;
   bit [7:0] poorer;
+  bit [7:0] held;
   longint   smallest_cost;
   longint   freed;
   longint   target_room;
@@ -364,6 +365,7 @@ class climb_model;
   bit       ref_valid    [8];
   longint   ref_mean     [8];
   int       ref_base     [8];
+  bit [7:0] held_poorer;
 
   // Present pair
   int       pair_base    [8];
@@ -451,6 +453,7 @@ class climb_model;
   longint   level_cost;
   int       level;
   bit [7:0] next_parked;
+  bit [7:0] next_held;
   bit       next_budget_cut;
   climb_pair_record record;
 
@@ -517,6 +520,7 @@ class climb_model;
     discarded     = 0;
     skipped       = 0;
     parked        = 0;
+    held_poorer   = 0;
     budget_cut    = 1'b0;
     half_delta    = 1'b0;
     entry         = 0;
@@ -900,6 +904,7 @@ class climb_model;
     discarded     = 0;
     skipped       = 0;
     parked        = 0;
+    held_poorer   = 0;
     budget_cut    = 1'b0;
     half_delta    = 1'b0;
     entry         = 0;
@@ -1284,6 +1289,7 @@ class climb_model;
     longint freed;
     longint rate;
     bit [7:0] poorer;
+    bit [7:0] fresh;
 
     best = -1;
     for (int c = 0; c < 8; c++) begin
@@ -1297,20 +1303,26 @@ class climb_model;
     gain_scaled = gain >> shift;
     cost_scaled = cost >> shift;
 
+    // A cluster held from the last taken crossing skips the ratio test, and
+    // only those that pass it here are held for the next pair
     poorer = 0;
+    fresh  = 0;
     freed  = 0;
     for (int p = 0; p < 8; p++) begin
       if (p == best || !kept[p] || !elastic[p] || next_gp[p] <= 0) continue;
       rate = longint'(next_gt[p]) * cost_scaled + longint'(job_cfg.dead_band) * cost_scaled;
-      if (rate < gain_scaled * longint'(next_gp[p])) begin
+      if (rate < gain_scaled * longint'(next_gp[p])) fresh[p] = 1'b1;
+      if (fresh[p] || held_poorer[p]) begin
         poorer[p] = 1'b1;
         freed += longint'(next_cost[p]) * longint'(max_int(0, base[p] - job_cfg.f_lo));
       end
     end
+    next_held = fresh;
 
     record.fit_tested    = 1'b1;
     record.best_member   = best;
     record.poorer        = poorer;
+    record.held          = held_poorer;
     record.smallest_cost = smallest;
     record.freed         = freed;
     record.target_room   = target_room(job_cfg.entry_vcode(full_entry) -
@@ -1395,6 +1407,7 @@ class climb_model;
     e = job_entry;
     n = job_count[1];
     next_parked = 0;
+    next_held   = 0;
     crossed_up  = 1'b0;
 
     // Predicted rail change and its weight
@@ -1442,6 +1455,9 @@ class climb_model;
         end
       end
     end
+
+    // Held poorer set: kept only by a crossing up that was taken
+    held_poorer = crossed_up ? next_held : 8'h00;
 
     // Crossing down, cap-and-climb only, when every cluster of the top entry
     // steps down by its own verdict
