@@ -108,6 +108,7 @@ module lyr_climb_grad
   fcode_t                    f_lo_now;
   fcode_t                    top_now;
   fcode_t                    f_lo_q;
+  fcode_t                    entry_top_q;
   fcode_t [NUM_CLUSTERS-1:0] f_hi_q;
   fcode_t [NUM_CLUSTERS-1:0] ceiling_q;
   fcode_t [NUM_CLUSTERS-1:0] cap_q;
@@ -115,12 +116,14 @@ module lyr_climb_grad
   logic                      en_cap_flag;
   logic                      en_cap;
 
-  // Highest compute entry whose guarded code stays within 8 bits
+  // Highest compute entry whose guarded code stays within 8 bits. The test
+  // vcode + guard <= 255 is written as vcode <= ~guard, which is the same for
+  // 8-bit codes and needs no carry chain.
   always_comb begin
     f_lo_now = (vf[0].fcode == '0) ? FCODE_W'(1) : vf[0].fcode;
     top_now  = f_lo_now;
     for (int i = 0; i < VF_ENTRIES; i++) begin
-      if (({1'b0, vf[i].vcode} + {1'b0, ll_guard}) <= 9'd255) begin
+      if (vf[i].vcode <= ~ll_guard) begin
         top_now = vf[i].fcode;
       end
     end
@@ -132,13 +135,13 @@ module lyr_climb_grad
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f_lo_q    <= '0;
-      f_hi_q    <= '0;
-      ceiling_q <= '0;
+      f_lo_q      <= '0;
+      entry_top_q <= '0;
+      ceiling_q   <= '0;
     end else if (en_limits) begin
-      f_lo_q <= f_lo_now;
+      f_lo_q      <= f_lo_now;
+      entry_top_q <= top_now;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        f_hi_q[c] <= min_fcode(fmax[c], top_now);
         ceiling_q[c] <= min_fcode(
             min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
         );
@@ -146,13 +149,18 @@ module lyr_climb_grad
     end
   end
 
-  // The cluster's top is formed one cycle after the sample, because the entry
-  // search and the ceilings do not fit one cycle together
+  // The entry search ends in its own register, so the cluster limits and the
+  // tops are formed one cycle after the sample. f_hi_q holds the sampled fmax
+  // for that cycle, in which nothing reads it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cap_next_q <= 1'b0;
+      f_hi_q     <= '0;
     end else if (en_cap_flag) begin
       cap_next_q <= first;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        f_hi_q[c] <= first ? fmax[c] : min_fcode(f_hi_q[c], entry_top_q);
+      end
     end
   end
 
@@ -161,7 +169,7 @@ module lyr_climb_grad
       cap_q <= '0;
     end else if (en_cap) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        cap_q[c] <= min_fcode(f_hi_q[c], ceiling_q[c]);
+        cap_q[c] <= min_fcode(min_fcode(f_hi_q[c], entry_top_q), ceiling_q[c]);
       end
     end
   end
