@@ -422,11 +422,15 @@ module lyr_climb_formal
   h_sample_legal :
   assert property (@(posedge clk) !rst_n || !sampled_q || legal(sample_q));
 
+  // The cluster limits are formed in the cycle after the sample, from the
+  // entry top taken with it
   h_sample_limits :
   assert property (@(posedge clk)
       !rst_n || !sampled_q ||
       ((u_climb.u_grad.f_lo_q == sample_q[0].fcode) &&
-       tops_under(u_climb.u_grad.f_hi_q, sample_q[top_entry].fcode)));
+       (u_climb.u_grad.entry_top_q <= sample_q[top_entry].fcode) &&
+       (u_climb.u_grad.cap_next_q ||
+        tops_under(u_climb.u_grad.f_hi_q, sample_q[top_entry].fcode))));
 
   h_tops_capped :
   assert property (@(posedge clk)
