@@ -101,11 +101,12 @@ module lyr_climb_sva
   // digits, a 19-bit sum and carry each), their flag, product
   localparam int unsigned SEQ_W[SEQ_GROUPS] = '{1, 26, 3 + NUM_CLUSTERS, 4 * 2 * 19, 1, 32};
 
-  // limits and ceilings, λ, cluster state with the knee floors, their
-  // throughputs and valid bits, top flag, cluster tops
+  // low limit, entry top and ceilings, λ, cluster state with the knee floors,
+  // their throughputs and valid bits, top flag and cluster limits, cluster tops
   localparam int unsigned GRAD_W_LIST[GRAD_GROUPS] = '{
-      FCODE_W + 2 * NUM_CLUSTERS * FCODE_W, LAMBDA_W,
-      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2), 1, NUM_CLUSTERS * FCODE_W
+      2 * FCODE_W + NUM_CLUSTERS * FCODE_W, LAMBDA_W,
+      1096 + NUM_CLUSTERS * FCODE_W + NUM_CLUSTERS * (WORK_SUM_W + 2),
+      1 + NUM_CLUSTERS * FCODE_W, NUM_CLUSTERS * FCODE_W
   };
 
   // room of the windows, held codes and other values of the pair tick,
