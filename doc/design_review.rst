@@ -249,10 +249,14 @@ that covers the finding.
        the crossing's cost, no cluster counted as poorer and λ never reached
        the poorer pair's ratio (``climb_r20_from_thermal`` 91.54 %). Every
        cluster that steps up now adds the codes it would gain in the next
-       entry to the crossing's gain and cost.
-     - ``climb_opt_exchange`` (98.84 % and 98.85 % at the first and third
-       seeds, 95.26 % at the second, a known failure of ``dv/seeds.list``),
-       ``climb_r21_never_fits``, ``climb_r20_from_thermal`` (97.68 %).
+       entry to the crossing's gain and cost. At the exchange scenario's
+       second LFSR seed a 2 % rise of one pair's raw crossing price took both
+       poorer clusters out of the set for one pair, the crossing asked
+       nothing and λ fell by the unused headroom at full rate (95.26 %). A
+       taken crossing now keeps its poorer set for the next pair's fit.
+     - ``climb_opt_exchange`` (99.46 %, 99.32 % and 98.85 % at the three
+       seeds), ``climb_r21_never_fits``, ``climb_r20_from_thermal``
+       (97.68 %).
    * - R24
      - λ relays after a 20 % cap cut, because the asks arrive as whole step
        costs and the error alternates between one step's cost and the unused
