@@ -107,6 +107,10 @@ in [formal/README.rst](formal/README.rst).
   time, divider hops and relocks with VCO tracking, the throttle bridge,
   deferral of increases during droop, clock and regulator faults, and the
   safe point.
+- Reset: synchronous, with every output idle in each cycle with `rst_n` low,
+  the first included, because each output flop is gated by `rst_n`, and a
+  reset value of the enable's quiet period that covers the longest regulator
+  and relock timeouts at their reset settings.
 - Log: residency per cluster and V/F point in a 256×32 RAM by
   read-modify-write, per-rail residency in flops, 48-bit energy accumulators
   with a snapshot on the low-word read, and a 128-entry event FIFO in a
@@ -197,7 +201,7 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 251 of 257 rows pass; the other 6 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps` and `climb_unit_cross_current` | all pass | `make test` |
+| Regression in the simulator | 257 of 263 rows pass; the other 6 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps` and `climb_unit_cross_current`; the 28 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
 | Regression rows in Verilator (`dv/vtest.list`), built with coverage | 74 of 74 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
@@ -209,9 +213,9 @@ requirements' figures.
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
 | Power over the cap, both rails near full scale, unequal gains | 0.00 % | at most 2 % | `make test` |
-| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.40 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 95.26 (98.84 and 98.85 at the first and third seeds; see known issues) | at least 97 % | `make test`, `make test-seeds` |
-| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 99.12, 99.55, 98.60; heterogeneous 99.08, 99.16, 99.14; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
-| Review cases of λ as the price of a watt | optimum inside an entry 99.43 % with no rail command in the last 15 pairs, but λ ramps by 142 against a band of 62 (`climb_r17_inside_entry`, a known failure); current limit binding 99.40 %, entry 15, current 3.00 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.30, 97.68, 98.93 % (`climb_r20_*`); 20 % cap cut 99.12 %, 12 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 18 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
+| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.01 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 98.85 (99.46 and 99.32 at the first and second seeds) | at least 97 % | `make test`, `make test-seeds` |
+| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 99.12, 99.55, 98.60; heterogeneous 99.08, 99.29, 99.05; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
+| Review cases of λ as the price of a watt | optimum inside an entry 99.43 % with no rail command in the last 15 pairs, but λ ramps by 142 against a band of 62 (`climb_r17_inside_entry`, a known failure); current limit binding 99.40 %, entry 15, current 3.00 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.30, 97.68, 98.93 % (`climb_r20_*`); 20 % cap cut 99.12 %, 12 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 23 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
 | Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 99.39 %, current 2.92 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
 | Review cases of poorer clusters and λ's settling | a crossing that can never fit: 99.47 %, the poorer clusters within one step of the optimum (`climb_r21_never_fits`); with a memory-bound cluster at its knee: 93.83 %, 8 pair-clusters away (`climb_r25_knee_member`, a known failure); grown steps meeting the cap: no base more than one step below the optimum (`climb_r26_grown_steps`); a 20 % cap raise: 99.43 %, no crossing above the new optimum's entry (`climb_r26_cap_raise`); cap cut and raise after 15 settled pairs: λ outside its band for 15 and 12 pairs (`climb_r27_settled_steps`, a known failure) | as each test states | `make test` |
 | Fast window over the cap in the same runs, and from the lowest code with the largest step bound (`climb_r13_*`) | 0.00 % in every row | at most 2 % | `make test` |
@@ -225,52 +229,54 @@ requirements' figures.
 | Rail estimate answer after the climber's request (`proxy_rail_estimates`) | T + 372 cycles of the round, at most 563 cycles at 400 cycles per µs | none given | `make test` |
 | Compute load-line drop at the current limit (`r3_max_current`) | 70.5 mV against an 80 mV guard | within the guard | `make test` |
 | Log read wait states, worst (`log_read_timing`) | 6 | at most 8 | `make test` |
+| Events of the register file with the other queues busy: 96 CTRL writes, one every two cycles, enabling, disabling and refused (`log_ctrl_burst`); back-to-back commits with no usable entry (`log_commit_burst`); register-file events into a full FIFO (`log_full_fifo_regs`) | 96 of 96 events logged in the model's order, LOG_DROP 0; 84 of 84; the drops section 15.4 gives for a full FIFO and no loss once reads make room | no event lost while the FIFO has room | `make test` |
+| Outputs in reset, every top-level row from unknown or random flop values | every output idle in every cycle with `rst_n` low, the first included | idle, specification section 4 | `make test` |
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
 | One-cycle resets in the cycle after a CTRL.EN write (0 to 2 cycles late), at the epoch tick that takes a pending commit and in the cycle after it, each followed by every register against its reset value (`reset_1cyc_events`) | passes in the simulator and in Verilator with every bound checker bound; with the checkers of the earlier tree it fails on `a_active_loaded`, `a_commit_done_irq` and `a_irq_set_wins` | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 97.1 / 87.7 / 206.6 / 127.8 (see known issues), u_proxy 219.5 / 256.5 / 230.6 / 275.4, u_limit 219.5 / 277.4 / 246.2 / 186.6, u_dvfs 444.4 / 364.8 / 410.7 / 337.8, u_regs 235.4 / 420.5 / 245.9 / 268.1, u_therm 469.2 / 485.2 / 474.4 / 546.2, u_timebase 342.5 / 348.1 / 366.8 / 370.6, u_log 349.3 / 355.9 / 240.8 / 316.9, u_arb 446.8 / 538.3 / 492.4 / 380.5, u_telem 523.1 / 567.2 / 537.2 / 574.1, u_droop 970.3 / 1009.2 / 917.6 / 996.1, output ports 604.7 / 745.8 / 576.1 / 771.0 (`pslverr` from `rst_n`; the outputs gated by `rst_n` in reset 655.1 / 811.4 / 804.5 / 808.5) (ps) | at least 0; +100 ps in u_climb | `make synth` |
-| Flops per unit | u_climb 9148, u_regs 4986, u_log 4832 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,193 in all) | none given | `make synth` |
-| Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 85 flops fewer in synthesis, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route | die 50,136 µm², core 49,174 µm², utilization 47.3 %, 166,621 cells, 28,192 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +490.8 ps at WC, hold WNS +17.9 ps at BC; setup +896.0 ps at BC, hold +46.3 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 242: 131 flop to flop, 109 flop to RAM macro, 2 from the `psel` port (1,484 on `act_count` on an earlier tree, whose ports were timed from a virtual clock) | none given | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 136.1 / 267.9 / 257.3 / 122.3, u_proxy 263.1 / 255.5 / 266.4 / 283.5, u_limit 247.7 / 161.6 / 249.1 / 176.9, u_dvfs 279.9 / 153.0 / 248.7 / 379.0, u_regs 401.4 / 443.0 / 524.3 / 387.1, u_therm 439.8 / 458.7 / 514.4 / 430.3, u_timebase 341.1 / 312.5 / 301.1 / 313.1, u_log 366.0 / 255.8 / 260.1 / 296.8, u_arb 499.1 / 419.3 / 460.2 / 432.4, u_telem 529.3 / 615.4 / 543.4 / 564.2, u_droop 954.5 / 943.5 / 951.2 / 964.9, output ports 512.0 / 730.3 / 562.1 / 601.4 (ps) | at least 0; +100 ps in u_climb | `make synth` |
+| Flops per unit | u_climb 9171, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,227 in all) | none given | `make synth` |
+| Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 78 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
+| Layout, whole block, ASAP7, 400 MHz, after route | die 50,730 µm², core 49,774 µm², utilization 47.2 %, 169,843 cells, 28,227 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +501.1 ps at WC, hold WNS +17.2 ps at BC; setup +826.8 ps at BC, hold +49.2 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 87: 20 flop to flop, 63 flop to RAM macro, 4 from ports (`paddr` 2, `freq_ack` 1, `rail_valid` 1); 1,484 on `act_count` on an earlier tree, whose ports were timed from a virtual clock | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout | `smoke` (2 s) and `droop_hysteresis_boundary` (2,843 s on a machine loaded by CI) pass with no X on any output after reset and no difference from the RTL; `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed on the layout of an earlier tree only | every row passes | `make pnr` with `GLS_LIST` naming the rows |
-| Power after route, flow's default activity, same layout | 20.40 mW at WC, 31.40 mW at BC | none given | `make pnr` |
-| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.3 % lines (1,285 of 1,320), 97.4 % branches (1,370 of 1,407), every cover point hit | 90 %, every cover point | `make test` |
-| Line, branch and cover-point coverage over every regression row | not run on this tree (see known issues) | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 588 s of wall time inside the CI run on 8 cores | all pass | `make formal` |
-| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 39 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 46; every unit has three rows or more except the RAM wrapper (two); M055 and M056 sit in the crossing fit's poorer-cluster test, M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 23 min 20 s (9,722 s of user CPU) on this tree less the README's figures; one-minute load 2.1 to 10.4, with a gate-level row and synthesis runs sharing the machine | within 30 minutes | `.ci/run` |
+| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (12 s), `droop_hysteresis_boundary` (1,942 s), `gls_safe_point` (2,673 s) and `gls_climb_pairs` (3,440 s) pass with no X on any output after reset and no difference from the RTL | every row passes | `make pnr GLS_JOBS=4` |
+| Power after route, flow's default activity, same layout | 19.40 mW at WC, 29.70 mW at BC | none given | `make pnr` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,291 of 1,326), 97.3 % branches (1,381 of 1,419), every cover point hit | 90 %, every cover point | `make test` |
+| Line, branch and cover-point coverage over every regression row and `dv/seeds.list` (291 rows, 94 of them from a first run on the same build that was stopped and resumed) | 98.6 % lines (1,308 of 1,326), 98.3 % branches (1,395 of 1,419), every one of the 74 cover points hit; expressions 97.5 % (4,300 of 4,411), not gated. 9 rows that pass in the simulator fail in Verilator (see known issues), and their coverage is counted | 90 %, every cover point | `make coverage` |
+| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 1,815 s of CPU (4,786 s of wall time, sharing two job slots with the other parts) inside the two-core CI run | all pass | `make formal` |
+| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | not run on this tree; an earlier tree with 8,541 s of user CPU passed in 79 min 57 s. This tree's run on 8 cores took 9,722 s of user CPU, which suggests about 81 minutes on two cores (see known issues) | within 90 minutes | `.ci/run` |
-| RTL size | 16,815 lines in 72 files, plus 4,674 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| RTL size | 16,893 lines in 72 files, plus 4,729 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
-- `climb_opt_exchange_seed2` fails (95.26 % against 97 %, a known failure
-  of `dv/seeds.list`, outside CI). At pair 16 every cluster sits at the entry
-  top, the crossing cannot fit and asks nothing, and 963 units of headroom
-  move λ at full rate from 141 to 20: a pair that asks nothing has a largest
-  single ask of 0, so the adaptive shift returns to LAMBDA_SHIFT. The poorer
-  pair then steps down only from pair 26. The first and third seeds reach
-  98.84 % and 98.85 %.
 - `climb_r17_inside_entry` fails on λ's spread only (it passed before the
   rules of R21 to R28): no rail command in the last 15 pairs and 99.43 %, but
-  λ ramps from 0 to 142 in the last 15 pairs against a band of 62. The
-  crossing that can never fit now asks nothing, so λ stays near its floor
-  until the power creeps over the budget level, and the error then repeats
-  its sign every pair. With all eight clusters asking together the error
-  also exceeds the largest single ask, which keeps the shift at its
-  programmed value. LAMBDA_SHIFT 4 passes this row but lowers the exchange
-  scenario to 94.84 % and `climb_r20_from_thermal` to 89.86 %.
+  λ ramps from 0 to 142 in the last 15 pairs against a band of 62. A trace of
+  the row shows all eight clusters at the entry top from pair 11, where the
+  crossing can never fit and asks nothing, so λ stays at its floor. The power
+  then creeps over the budget level with nothing asked, and λ rises by only
+  3 to 11 a pair. At pair 22 the limiter's ceiling pulls every cluster to
+  158, each then asks one step that the budget cannot take, and λ climbs by
+  about 20 a pair toward the clusters' own ratio. LAMBDA_SHIFT 4 passed this
+  row on an earlier tree but lowered the exchange scenario to 94.84 % and
+  `climb_r20_from_thermal` to 89.86 %.
 - `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb 12
   pair-clusters end more than one step below the new optimum and λ is
   outside the test's band for 10 pairs (99.12 %), against none. After the
   cut the error alternates between a step's cost and an empty pair, whose
-  largest ask of 0 returns the shift to full rate.
+  largest ask of 0 returns the shift to full rate. A variant that compared
+  the error with the larger of the pair's asks and the asks of the last
+  strobe, so that an empty pair or eight clusters asking together would not
+  restart the full rate, was run on a scratch tree against this row, R17,
+  R25, R27 and the exchange scenario: R19 grew to 23 pair-clusters below
+  and 12 pairs late, and the others did not change, so it was not kept.
 - `climb_r27_settled_steps` fails: after a cap cut and a cap raise, each
   after at least 15 settled pairs, λ is outside its band for 15 and 12 pairs,
   against none, for the same reason.
@@ -283,13 +289,12 @@ weakness found by a test, a review or by reasoning.
   term on a legal table. A power side without the current term, which the
   review's case needs, is not built. `climb_unit_cross_current` is a known
   failure for that reason.
-- The fit's unit row (`climb_unit_cross_fit`) does not tell the poorer
-  clusters apart: deliberate test bugs that count every cluster as poorer or
-  drop the elasticity condition pass it. The first is killed by
-  `climb_r21_never_fits`. The second also passes `climb_r21_never_fits`,
-  `climb_opt_exchange` and both `climb_opt_mixed` rows. R25's row, whose case
-  it changes, is a known failure, so no row run catches it and it is not in
-  the mutant table.
+- The held poorer set of a taken crossing (specification, section 14.6.2)
+  decides the outcome in the exchange scenario and in
+  `climb_r21_never_fits`, where a model without it differs from the design,
+  but no row of the climber's unit testbench depends on it, so its
+  one-pair limit and its clear at a start are checked only against the
+  model in the top-level rows.
 - `climb_r19_thermal` would reach 97 % with no response to the thermal
   ceiling, because the freed power raises the optimum by only about 2 %. Only
   its base check is meaningful.
@@ -314,6 +319,13 @@ weakness found by a test, a review or by reasoning.
   collector, the FIFO and the 8 kbit RAM together.
 - The RAM wrapper has two mutant rows, because only two of its lines carry an
   operator of the draw script's list.
+- A CTRL write waits, with `pready` low, while the register file holds an
+  event that the log has not taken (specification, section 5.3), and the
+  specification gives no bound on that wait while the other queues are busy.
+  `log_ctrl_burst` saw waits of up to 6 cycles. The register file's covers of
+  a held event and of a waiting CTRL write are not in place, because no row
+  of `dv/vtest.list` reaches them and CI fails on an unhit cover;
+  `log_ctrl_burst` runs in the simulator only.
 - The register-access tests treat the status words of the droop, thermal,
   proxy, climber and log units, and STATUS, IRQ_STATUS, LAMBDA and CEILING, as
   volatile. Their values are checked by each unit's own tests against its
@@ -347,26 +359,32 @@ weakness found by a test, a review or by reasoning.
   relies on the budget driving zero outside its own slots and on its slots
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
-- Synthesis leaves the climber at +97.1 ps and +87.7 ps at `SYNTH_SEED` 0 and
-  1, against its target of +100 ps (+206.6 ps and +127.8 ps at seeds 2 and
-  3). The climber's logic did not change when the outputs were gated by
-  `rst_n` at the top, and the tree before that gave +151.0 ps or more at every
-  seed. The worst paths run inside the climber (a shadow register through the
-  gradient's filter at seed 0, the sequencer's digit at seed 1), so the loss
-  comes from the gate order of synthesis, not from the new gates.
-- The layout, routed slack, hold buffer, routed equivalence, gate-level and
-  power figures were measured on the tree before the outputs were gated by
-  `rst_n`, and `make pnr` was not run again since.
-- `gls_safe_point` (2,762 s) and `gls_climb_pairs` (3,409 s) passed at gate
-  level from unknown flop values on the layout of an earlier tree, whose
-  climber and λ did not yet have the rules of R21 to R28 and whose sequencer
-  had not yet had its timing fixes. They were not run on this tree's layout,
-  which ran `smoke` and the droop row only. At the gate level's speed a row
-  with a commit takes about an hour, because the first commit waits for the
-  100 µs epoch set at reset (40,000 cycles).
-- `make coverage` over every regression row and `dv/seeds.list` was not run
-  on this tree. It now resumes row by row, so it can be finished across
-  runs. CI's own gate over the Verilator rows is in the results above.
+- The census of synthesized flops depends on the gate order of synthesis:
+  the climber's step register (`u_pair.step_next_q`) loses 8 bits at every
+  `SYNTH_SEED` on this tree, and 14 or 16 on earlier trees with the same
+  logic. A change of the climber can therefore move the census by a few
+  flops without a change of the enables.
+- At the gate level's speed a row with a commit takes about three quarters
+  of an hour to an hour, because the first commit waits for the 100 µs epoch
+  set at reset (40,000 cycles), so `gls_safe_point` and `gls_climb_pairs`
+  run outside CI.
+- Run in Verilator by `make coverage`, 9 rows that pass in the simulator
+  fail, each with 0 mismatches between the design and the models:
+  `climb_cap_step_compute` (98.60 % after the last cap step in the
+  simulator, 88.87 % in Verilator), `climb_cap_step_hetero` (91.81 % and
+  57.87 % after the two steps), `climb_r19_thermal` (44.17 %, 161
+  pair-clusters below the optimum), `climb_r20_from_thermal` (91.26 %),
+  `climb_r26_cap_raise` (94.50 %, 16 pairs at the floor),
+  `climb_unit_effic`, `climb_unit_stale_estimates` and
+  `climb_unit_sample_edges` (their random stimulus misses the case it is
+  meant to reach) and `log_clear_meets_write` (31 log answers checked, 32
+  wanted). The two simulators draw different random streams from the same
+  seed, which is the likely cause, but no row was traced to confirm it, and
+  a difference of simulation semantics in the plant or testbench is not
+  ruled out. If the cause is the stimulus, the climber rows show that the
+  97 % targets after a cap step or a change from thermal-only mode do not
+  hold for every stimulus, which the simulator's seeds did not reveal. Only
+  `dv/vtest.list` runs in Verilator in CI.
 - The Verilator testbench's test process is about 121 MB of C++ compiled at
   `-O0`, because Verilator inlines every testbench task, and every one of the
   build's 432 files loads a 282 MB precompiled header. The build is the
@@ -400,18 +418,17 @@ weakness found by a test, a review or by reasoning.
   because of reset. The log checker's copy of the FIFO RAM is not reset, and
   a pop only reads entries written since the last reset. No property was
   found unsafe and left unfixed.
-- CI was not run on two cores on this tree. Its user CPU on 8 cores grew from
-  9,479 s to 9,722 s with the new rows and proofs, which at the earlier
-  tree's two-core rate suggests about 81 minutes against the 90-minute
-  budget, so the margin is small.
+- CI on two cores misses its 90-minute budget on this tree (see the results
+  above). Its Verilator part took 6,706 s of CPU on two cores against
+  4,677 s on eight, and every part waited for the two job slots. The run
+  shared the machine with `make coverage` on the other six cores.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
-- The RTL is about 16,800 lines in 72 files, within the 16,000 to 20,000 the
+- The RTL is about 16,900 lines in 72 files, within the 16,000 to 20,000 the
   requirements expect as a guide. The largest climber file,
-  `lyr_climb_grad`, holds 569 lines of logic, near the split size.
-- No release is named: `climb_opt_exchange` misses 97 % at its second seed,
-  `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r25_knee_member` and
-  `climb_r27_settled_steps` fail, the current side of R28 is not built as the
-  review's case needs, `make coverage` was not run over every row, the
-  climber misses its synthesis margin at two seeds, and the gate-level
-  sequencing and climber rows were not run on this tree's layout.
+  `lyr_climb_grad`, holds about 580 lines of logic, near the split size.
+- No release is named: `climb_r17_inside_entry`, `climb_r19_cap_cut`,
+  `climb_r25_knee_member` and `climb_r27_settled_steps` fail, so λ does not
+  yet settle as the review's cases ask, the current side of R28 is not built
+  as the review's case needs, nine rows fail in Verilator, and CI on two
+  cores takes longer than 90 minutes.
