@@ -248,7 +248,7 @@ requirements' figures.
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 1,815 s of CPU (4,786 s of wall time, sharing two job slots with the other parts) inside the two-core CI run | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME | not run on this tree; an earlier tree with 8,541 s of user CPU passed in 79 min 57 s. This tree's run on 8 cores took 9,722 s of user CPU, which suggests about 81 minutes on two cores (see known issues) | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores | over budget: after 118 minutes lint, elab, the proofs (37 of 37), the mutants (40 killed, 6 equivalent of 47) and the Verilator rows (74 of 74, coverage gate met) had passed, and 139 of the 263 simulator rows had run, all as listed; the Verilator part alone took 6,706 s of CPU | within 90 minutes | `.ci/run` |
 | RTL size | 16,893 lines in 72 files, plus 4,729 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
