@@ -248,7 +248,7 @@ requirements' figures.
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 1,815 s of CPU (4,786 s of wall time, sharing two job slots with the other parts) inside the two-core CI run | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores | over budget: after 118 minutes lint, elab, the proofs (37 of 37), the mutants (40 killed, 6 equivalent of 47) and the Verilator rows (74 of 74, coverage gate met) had passed, and 139 of the 263 simulator rows had run, all as listed; the Verilator part alone took 6,706 s of CPU | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores for its first 100 minutes | passes in 130 min 9 s (14,495 s of user CPU against 9,722 s on 8 cores for the previous tree); regression 257 of 263 with the 6 known failures, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47, Verilator rows 74 of 74 with the coverage gate met (6,706 s of CPU) | within 90 minutes | `.ci/run` |
 | RTL size | 16,893 lines in 72 files, plus 4,729 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -418,10 +418,14 @@ weakness found by a test, a review or by reasoning.
   because of reset. The log checker's copy of the FIFO RAM is not reset, and
   a pop only reads entries written since the last reset. No property was
   found unsafe and left unfixed.
-- CI on two cores misses its 90-minute budget on this tree (see the results
-  above). Its Verilator part took 6,706 s of CPU on two cores against
-  4,677 s on eight, and every part waited for the two job slots. The run
-  shared the machine with `make coverage` on the other six cores.
+- CI on two cores misses its 90-minute budget on this tree and also passes
+  the 120 minutes at which a two-core CI machine stops (130 min 9 s, see the
+  results above). Its user CPU was 14,495 s against 9,722 s for the previous
+  tree on eight cores, and its Verilator part took 6,706 s against 4,677 s,
+  so each job ran slower on the two pinned cores while `make coverage`
+  loaded the other six. How much of the rise is that load and how much is
+  this tree was not measured on an idle machine. Until it is cut, CI will
+  not land on a two-core machine.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
 - The RTL is about 16,900 lines in 72 files, within the 16,000 to 20,000 the
