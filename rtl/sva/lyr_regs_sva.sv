@@ -159,23 +159,19 @@ module lyr_regs_sva
   // --------------------------------------------------------------------------
   // A master may hold a transfer through reset, so the master checks start one
   // cycle after reset is released.
-  logic rst_n_prev;
-
-  always_ff @(posedge clk) rst_n_prev <= rst_n;
-
   a_apb_enable_with_select :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
     rst_n && penable |-> psel)
   else $error("penable without psel");
 
   a_apb_setup_to_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
     rst_n && setup
       |=> psel && penable && (paddr == request_prev.paddr) && (pwrite == request_prev.pwrite))
   else $error("setup phase not followed by its access phase");
 
   a_apb_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
     rst_n && psel && penable && !pready |=> psel && penable && (request == request_prev))
   else $error("transfer changed before pready");
 
