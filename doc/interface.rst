@@ -851,7 +851,7 @@ IRQ_ENABLE written in the cycle a status bit is set   ``irq`` follows both one c
 The timebase counts ``clk`` cycles. ``us_tick`` is high for one cycle every
 C cycles, where C is the active CYCLES_PER_US (values below 20 act as 20,
 because the telemetry and limiter sequences take up to 16 cycles a µs). The
-first tick is high in the C-th cycle after reset is released. The TIMESTAMP
+first tick is high in the (C + 1)-th cycle with ``rst_n`` high. The TIMESTAMP
 register increments at the edge that raises ``us_tick`` and wraps at
 2\ :sup:`32`.
 
