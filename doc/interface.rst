@@ -443,8 +443,8 @@ cleared.
 
 .. rubric:: IRQ_STATUS (0x018, W1C) and IRQ_ENABLE (0x01C, RW)
 
-Both reset to 0. ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE, registered,
-so it follows a change of either by one cycle. The status bits are set by the
+Both reset to 0. ``irq`` is the OR of the IRQ_STATUS bits whose IRQ_ENABLE
+bit is set, registered, so it follows a change of either by one cycle. The status bits are set by the
 events below.
 
 =====  ==============  ====================================================
