@@ -1466,10 +1466,9 @@ pins to at least OC_LEVEL in cycle *t* + 2, and its fall releases them in
 cycle *t* + 2 as well. Neither OC_LEVEL nor the bridge level depends on the
 MODE droop bits. The uncore alert does not reach the throttle.
 
-The bridge request rises with ``freq_req`` of an urgent decrease made without
-a hop and falls in the cycle after ``freq_ack`` (section 10.6). The pins show
-BRIDGE_LEVEL from the cycle after the request rises to the cycle after it
-falls, both included.
+The bridge request rises and falls with ``freq_req`` of an urgent decrease
+made without a hop (section 10.6). The pins show BRIDGE_LEVEL from the second
+cycle with ``freq_req`` high through the first cycle with ``freq_req`` low.
 
 11.5 Configuration changes during droop
 ---------------------------------------
