@@ -904,10 +904,11 @@ index).
 Each ``oc_alert[r]`` is registered once. The registered compute alert drives
 the overcurrent ceiling: the ceiling is OC_FCODE while the registered alert is
 high and for OC_HOLD_US µs ticks after it falls, and 255 otherwise
-(STATUS.OC_ACTIVE shows which). The same registered alert reaches the throttle
-merge of the droop unit, so that the pins answer within 4 cycles. A rising
-registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE and logs an event in
-the cycle after it rises. The uncore alert has no other effect.
+(STATUS.OC_ACTIVE shows which). The hold uses the OC_HOLD_US active in the
+last cycle in which the registered alert is high. The same registered alert
+reaches the throttle merge of the droop unit, so that the pins answer within
+4 cycles. A rising registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE
+and logs an event in the cycle after it rises. The uncore alert has no other effect.
 
 8.4 Latency
 -----------
