@@ -1277,8 +1277,12 @@ IRQ_STATUS.UNEXP_ACK.
 When the timeout expires first, the cluster takes a clock fault: it keeps
 ``freq_req`` high with the same code, holds max(E, Qe), gets no new request,
 and sets IRQ_STATUS.CLK_FAULT. A late acknowledge completes the request as
-above. A FAULT_CLEAR is remembered by a faulted channel and clears its fault
-once ``freq_req`` and ``freq_ack`` are both low.
+above. With *r* the first cycle with ``freq_req`` high, a hop request takes
+the fault at the end of cycle *r* + HOP_TMO when ``freq_ack`` is low in that
+cycle. An acknowledge in cycle *r* + HOP_TMO completes the request without a
+fault, and one from cycle *r* + HOP_TMO + 1 is late. A FAULT_CLEAR is
+remembered by a faulted channel and clears its fault once ``freq_req`` and
+``freq_ack`` are both low.
 
 10.4 Safe point
 ---------------
