@@ -1339,7 +1339,7 @@ An enable written before that waits for it. Acknowledges are ignored only
 during the quiet period. While disabled they count as unexpected.
 
 After reset every cluster's acknowledged, effective and held code is the reset
-value of SAFE.FCODE (0x10).
+value of SAFE.FCODE (0x10), and its VCO code is unknown.
 
 10.6 Throttle bridge and droop deferral
 ---------------------------------------
