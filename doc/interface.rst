@@ -1334,7 +1334,9 @@ cycle in which the safe point counts as held, and from then on, the sequencer
 issues nothing more and holds.
 A disable during the quiet period, or before start-up has issued its first
 command, returns to the disabled state at once and commands nothing, because
-nothing has been commanded since the enable.
+nothing has been commanded since the enable. A count already made stays, so
+FCODE_ACK and the held codes read the table top and RAIL_STATUS reads
+acknowledged codes of 0 until the next enable counts again.
 An enable written before that waits for it. Acknowledges are ignored only
 during the quiet period. While disabled they count as unexpected.
 
