@@ -592,19 +592,19 @@ enable tests it.
 
 .. rubric:: Events
 
-The register file logs the events below as source 0 of the log (section
-15.4). Each has INDEX 0.
+The register file logs the events below as source 0 of the log. Their codes,
+INDEX and DATA are given in section 15.4.
 
-====  ============  ==================================================  ===================
-Code  Event         Raised by                                           DATA
-====  ============  ==================================================  ===================
-0x01  EV_COMMIT     A commit (section 6)                                0
-0x02  EV_ENABLE     An enable check that passes                         0
-0x03  EV_DISABLE    A CTRL write that clears EN while enabled           0
-0x04  EV_TABLE_ERR  An enable check that refuses the enable, or a       TABLE_ERR_INFO as
-                    commit made while enabled that leaves no usable     written (0x0020
-                    compute entry                                       after a commit)
-====  ============  ==================================================  ===================
+============  ==================================================
+Event         Raised by
+============  ==================================================
+EV_COMMIT     A commit (section 6)
+EV_ENABLE     An enable check that passes
+EV_DISABLE    A CTRL write that clears EN while enabled
+EV_TABLE_ERR  An enable check that refuses the enable, or a
+              commit made while enabled that leaves no usable
+              compute entry
+============  ==================================================
 
 The register file presents one event at a time and holds it until the log
 takes it (section 15.4). In each cycle in which its output is empty or taken,
@@ -895,8 +895,7 @@ cycle counts as before the tick, so the count restarts at 0). The rail becomes
 stale in the cycle after the count reaches STALE_US (0 acts as 1). A stale
 rail becomes fresh in the cycle after the third valid sample taken since it
 became stale. Both rails are stale after reset. Each change of a rail's state
-sets IRQ_STATUS.STALE and logs an event (stale or fresh, with the rail
-index).
+sets IRQ_STATUS.STALE and logs EV_STALE or EV_FRESH (section 15.4).
 
 8.3 Overcurrent
 ---------------
@@ -908,7 +907,7 @@ high and for OC_HOLD_US µs ticks after it falls, and 255 otherwise
 last cycle in which the registered alert is high. The same registered alert
 reaches the throttle merge of the droop unit, so that the pins answer within
 4 cycles. A rising registered alert sets IRQ_STATUS.OC_COMPUTE or OC_UNCORE
-and logs an event in the cycle after it rises. The uncore alert has no other effect.
+and logs EV_OC in the cycle after it rises. The uncore alert has no other effect.
 
 8.4 Latency
 -----------
@@ -1089,7 +1088,8 @@ acknowledge, and a ceiling started from that grant would spend its first falls
 above every running clock and leave the power over the cap for several µs.
 
 An inactive ceiling reads 255. The ceiling is inactive while the controller is
-disabled. Activation and release each log an event.
+disabled. Activation logs EV_CEIL_ON and release logs EV_CEIL_OFF (section
+15.4).
 
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
 ceiling, or H when the ceiling is inactive. An active ceiling
@@ -1377,6 +1377,33 @@ N is TMO_BASE + \|D − A\| × TMO_CODE. Increases wait until the table lookup a
 the compute floor is current, 2 to 4 cycles after the floor changes and 3
 cycles after the access cycle of a table write.
 
+10.8 Events
+-----------
+
+The sequencer logs the events below as source 7 of the log. Their codes,
+INDEX and DATA are given in section 15.4.
+
+================  ==========================================================
+Event             Raised when
+================  ==========================================================
+EV_SAFE_ENTER     The safe point is entered, and the start-up begins at the
+                  end of the quiet period (sections 10.4 and 10.5)
+EV_SAFE_EXIT      The safe point ends
+EV_REG_FAULT      A rail takes a final fault (section 10.2)
+EV_REG_RETRY      A regulator command is retried
+EV_CLK_FAULT      A clock acknowledge times out (section 10.3)
+EV_UNEXP_ACK      A clock or regulator acknowledge is unexpected
+EV_CLK_TRANS      A clock acknowledge completes a request
+================  ==========================================================
+
+Each event has a pending slot of its own kind and, where it has one, its own
+cluster or rail. The sequencer presents one event at a time and holds it until
+the log takes it (section 15.4). Pending events are presented in the order of
+the table, except that unexpected clock acknowledges come before unexpected
+regulator acknowledges, and by ascending cluster or rail within a kind. An
+event raised while its slot still holds an event that is not being presented
+is dropped, and the slot keeps the older event and its data.
+
 11 Droop response
 =================
 
@@ -1525,8 +1552,7 @@ DROOP_STATUS           [7:0] is ``A``, [15:8] is ``stretch_req`` as at the pins
 THROTTLE               [3c+2:3c] is ``throttle_level[c]`` as at the pins
 IRQ_STATUS.DROOP       Set at the edge that ends cycle *k* + 1 when any cluster has
                        ``start(k)``, so it reads set from cycle *k* + 2
-EV_DROOP               One event per start, index = cluster, data = that cluster's
-                       DROOP_COUNT after the start
+EV_DROOP               One event per start (section 15.4)
 =====================  ==================================================================
 
 The unit presents at most one event per cycle. A start in cycle *k* makes the
@@ -1767,19 +1793,18 @@ THERM_TRIP (9)        At the edge that ends cycle *v* + 2 of the sample that tri
                       so it reads set from *v* + 3
 ====================  ================================================================
 
-The events are given in the table below. Each carries the zone or sensor in
-its index field.
+The events are raised as the table below gives. Their codes, INDEX and DATA
+are given in section 15.4.
 
-=====================  ========  ==============================================
-Event                  Index     Data
-=====================  ========  ==============================================
-EV_THERM_TRIP          Sensor    The sensor's code, once after reset
-EV_THERM_STALE         Zone      The zone's held temperature, when a monitored
-                                 zone becomes stale at a snapshot
-EV_THERM_THROTTLE      Zone      The ceiling after the entry
-EV_THERM_RELEASE       Zone      The zone's temperature (also at the release
-                                 that ends a stale hold)
-=====================  ========  ==============================================
+=====================  ========================================================
+Event                  Raised when
+=====================  ========================================================
+EV_THERM_TRIP          The trip is raised, once after reset
+EV_THERM_STALE         A monitored zone becomes stale at a snapshot
+EV_THERM_THROTTLE      A zone enters throttling
+EV_THERM_RELEASE       A zone is released, also at the release that ends a
+                       stale hold
+=====================  ========================================================
 
 The unit presents at most one event per cycle. Events raised in the same
 cycle wait in pending slots and are sent in the order: trip, then zone 0 to
@@ -2104,21 +2129,14 @@ For overruns in cycle *k*, the OVERRUN counter adds the number of clusters
 that overran in that cycle, saturating at 0xFFFF, and reads the new value from
 cycle *k* + 1. IRQ_STATUS.ACT_OVERRUN is set at the edge that ends *k* + 1.
 
-The proxy logs the events below (source 2) and presents at most one event
-per cycle. An overrun in cycle *k* is presented in *k* + 1, and a bound event
-in the third cycle after its scale write (T + 4 or T + 212).
-
-===============  ================================  ==========================================
-Code             Index                             Data
-===============  ================================  ==========================================
-EV_OVERRUN       Lowest cluster in the mask        [7:0] mask of the clusters that overran
-EV_CAL_BOUND     [0] reached SCALE_MIN,            [15:0] new scale
-                 [1] reached SCALE_MAX
-===============  ================================  ==========================================
+The proxy logs EV_OVERRUN and EV_CAL_BOUND (source 2, section 15.4) and
+presents at most one event per cycle. An overrun in cycle *k* is presented in
+*k* + 1, and a bound event in the third cycle after its scale write (T + 4 or
+T + 212).
 
 EV_CAL_BOUND is logged when the flag update that follows a scale write sets
-``at_min`` or ``at_max`` while it was clear. Its index names the flags that
-rose in that update. A scale held at a bound logs nothing more. When an
+``at_min`` or ``at_max`` while it was clear. A scale held at a bound logs
+nothing more. When an
 EV_CAL_BOUND event and an overrun are due in the same cycle, the bound event
 is presented, and the overrun follows in the next cycle, merged into one
 EV_OVERRUN event with any overrun of that next cycle.
@@ -3142,18 +3160,16 @@ BUDGET_CUT, HALF_DELTA and ENTRY at every *Z*.
 
 The climber reports the events below through its event source (source 4). It
 reports at most one event per cycle, and the valid is high for one cycle.
+Their codes, INDEX and DATA are given in section 15.4.
 
-=================  ======================  ========  ============================================
-Code               When (valid in cycle)   Index     Data
-=================  ======================  ========  ============================================
-EV_CLIMB_START     *R* + 1                 MODE      SEED
-EV_PAIR_SKIP       *P* + 1, or *E* + 1     half      [7:0] clusters left out at this point,
-                   of a half without a     (0 +,     [15:8] those of them with a clock fault
-                   settle point            1 −)      (0 for a half without a settle point)
-EV_PHASE_CHANGE    *Z* + 1                 lowest    [7:0] flagged by the halves test,
-                                           flagged   [15:8] flagged by the pair-to-pair test
-EV_PAIR_DISCARD    *Z* + 1                 0         [7:0] 0xFF, [15:8] sign pattern of the pair
-=================  ======================  ========  ============================================
+=================  ==================================================
+Event              Valid in cycle
+=================  ==================================================
+EV_CLIMB_START     *R* + 1
+EV_PAIR_SKIP       *P* + 1, or *E* + 1 of a half without a settle point
+EV_PHASE_CHANGE    *Z* + 1
+EV_PAIR_DISCARD    *Z* + 1
+=================  ==================================================
 
 EV_PAIR_SKIP is reported only when at least one cluster is left out at the
 settle point. The rail and sample conditions of section 14.4 leave the pair
@@ -3393,18 +3409,75 @@ queue head per cycle into the FIFO, serving the sources in turn. Sources 0
 and 5 to 7 receive a ready from the collector and hold an event that is not
 taken.
 
-======  ========  ==============  =====
-Source  Unit      Codes           Ready
-======  ========  ==============  =====
-0       regs      0x01 to 0x04    yes
-1       telem     0x10 to 0x12    no
-2       proxy     0x20, 0x21      no
-3       limit     0x30, 0x31      no
-4       climb     0x40 to 0x43    no
-5       therm     0x50 to 0x53    yes
-6       droop     0x60            yes
-7       dvfs      0x70 to 0x76    yes
-======  ========  ==============  =====
+======  ========  =====
+Source  Unit      Ready
+======  ========  =====
+0       regs      yes
+1       telem     no
+2       proxy     no
+3       limit     no
+4       climb     no
+5       therm     yes
+6       droop     yes
+7       dvfs      yes
+======  ========  =====
+
+Every event code is listed in the table below with its source and the
+content of its INDEX and DATA fields (section 15.5). A field that the table
+gives as 0 reads 0, and so do the DATA bits that it does not name. Rails are
+numbered 0 for the compute rail and 1 for the uncore rail.
+
+====  =================  ======  ========================  ==============================================
+Code  Event              Source  INDEX                     DATA
+====  =================  ======  ========================  ==============================================
+0x01  EV_COMMIT          0       0                         0
+0x02  EV_ENABLE          0       0                         0
+0x03  EV_DISABLE         0       0                         0
+0x04  EV_TABLE_ERR       0       0                         TABLE_ERR_INFO as written (0x0020 after a
+                                                           commit)
+0x10  EV_STALE           1       Rail                      0
+0x11  EV_FRESH           1       Rail                      0
+0x12  EV_OC              1       Rail                      0
+0x20  EV_OVERRUN         2       Lowest cluster in DATA    [7:0] clusters that overran
+0x21  EV_CAL_BOUND       2       Flags that rose in the    New scale
+                                 update, [0] SCALE_MIN,
+                                 [1] SCALE_MAX
+0x30  EV_CEIL_ON         3       0                         [7:0] ceiling after the activating fall
+0x31  EV_CEIL_OFF        3       0                         [7:0] ceiling before the release
+0x40  EV_PAIR_DISCARD    4       0                         [7:0] 0xFF, [15:8] sign pattern of the pair
+0x41  EV_PHASE_CHANGE    4       Lowest flagged cluster    [7:0] clusters flagged by the halves test,
+                                                           [15:8] by the pair-to-pair test
+0x42  EV_PAIR_SKIP       4       Half (0 +, 1 −)           [7:0] clusters left out at this point,
+                                                           [15:8] those of them with a clock fault (0
+                                                           for a half without a settle point)
+0x43  EV_CLIMB_START     4       MODE                      SEED
+0x50  EV_THERM_THROTTLE  5       Zone                      [7:0] ceiling after the entry
+0x51  EV_THERM_TRIP      5       Sensor                    [9:0] the sensor's code
+0x52  EV_THERM_RELEASE   5       Zone                      [9:0] zone temperature
+0x53  EV_THERM_STALE     5       Zone                      [9:0] zone's held temperature
+0x60  EV_DROOP           6       Cluster                   The cluster's DROOP_COUNT (section 11.7)
+0x70  EV_REG_RETRY       7       Rail                      [15:8] acknowledged code, [7:0] commanded code
+0x71  EV_REG_FAULT       7       Rail                      [15:8] acknowledged code, [7:0] commanded code
+0x72  EV_SAFE_ENTER      7       0                         [4:0] causes, as listed below
+0x73  EV_SAFE_EXIT       7       0                         0
+0x74  EV_CLK_FAULT       7       Cluster                   [15:8] FCODE_ACK, [7:0] requested code
+0x75  EV_UNEXP_ACK       7       Cluster, or 8 + rail      0
+0x76  EV_CLK_TRANS       7       Cluster                   [15:8] effective code, [7:0] acknowledged
+                                                           code
+====  =================  ======  ========================  ==============================================
+
+The DATA of EV_SAFE_ENTER has one bit for each cause that holds the safe
+point in the cycle it is entered, as listed below. Several bits can be set.
+
+===  ========================================================
+Bit  Cause
+===  ========================================================
+0    Start-up, from the enable to STATUS.RUNNING
+1    Disable, and the disabled state that follows
+2    Exhausted regulator retries, until FAULT_CLEAR
+3    CTRL.SAFE_REQ
+4    Thermal trip
+===  ========================================================
 
 An event of a source without a ready is taken in the cycle it is presented.
 A unit presents at most one event per cycle, so the events that one cause
@@ -3418,7 +3491,8 @@ reset (section 15.8). An event of source *s* is taken in a cycle with its
 ready high. While the ready is low the unit keeps presenting the same event
 and chooses no new one. Its later events wait in its own pending slots and
 are chosen in the unit's own order once the held event is taken. The slots
-and the order of the register file are given in section 5.3. In the rules
+and the order of the register file are given in section 5.3, and those of
+the sequencer in section 10.8. In the rules
 of sections 11.7 and 12.6 an event is then sent in the first cycle in which
 the unit's output is empty or taken, and its data is read in that cycle.
 

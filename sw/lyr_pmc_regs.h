@@ -1021,4 +1021,53 @@
 #define LYR_PMC_LOG_EVENT_SOURCE_SHIFT  28u
 #define LYR_PMC_LOG_EVENT_SOURCE_MASK   0xF0000000u
 
+/* Event sources */
+#define LYR_PMC_EV_SRC_REGS   0u
+#define LYR_PMC_EV_SRC_TELEM  1u
+#define LYR_PMC_EV_SRC_PROXY  2u
+#define LYR_PMC_EV_SRC_LIMIT  3u
+#define LYR_PMC_EV_SRC_CLIMB  4u
+#define LYR_PMC_EV_SRC_THERM  5u
+#define LYR_PMC_EV_SRC_DROOP  6u
+#define LYR_PMC_EV_SRC_DVFS   7u
+
+/* Event codes */
+#define LYR_PMC_EV_COMMIT          0x01u
+#define LYR_PMC_EV_ENABLE          0x02u
+#define LYR_PMC_EV_DISABLE         0x03u
+#define LYR_PMC_EV_TABLE_ERR       0x04u
+#define LYR_PMC_EV_STALE           0x10u
+#define LYR_PMC_EV_FRESH           0x11u
+#define LYR_PMC_EV_OC              0x12u
+#define LYR_PMC_EV_OVERRUN         0x20u
+#define LYR_PMC_EV_CAL_BOUND       0x21u
+#define LYR_PMC_EV_CEIL_ON         0x30u
+#define LYR_PMC_EV_CEIL_OFF        0x31u
+#define LYR_PMC_EV_PAIR_DISCARD    0x40u
+#define LYR_PMC_EV_PHASE_CHANGE    0x41u
+#define LYR_PMC_EV_PAIR_SKIP       0x42u
+#define LYR_PMC_EV_CLIMB_START     0x43u
+#define LYR_PMC_EV_THERM_THROTTLE  0x50u
+#define LYR_PMC_EV_THERM_TRIP      0x51u
+#define LYR_PMC_EV_THERM_RELEASE   0x52u
+#define LYR_PMC_EV_THERM_STALE     0x53u
+#define LYR_PMC_EV_DROOP           0x60u
+#define LYR_PMC_EV_REG_RETRY       0x70u
+#define LYR_PMC_EV_REG_FAULT       0x71u
+#define LYR_PMC_EV_SAFE_ENTER      0x72u
+#define LYR_PMC_EV_SAFE_EXIT       0x73u
+#define LYR_PMC_EV_CLK_FAULT       0x74u
+#define LYR_PMC_EV_UNEXP_ACK       0x75u
+#define LYR_PMC_EV_CLK_TRANS       0x76u
+
+/* Safe-point causes in the data of LYR_PMC_EV_SAFE_ENTER */
+#define LYR_PMC_EV_SAFE_CAUSE_STARTUP_MASK  0x0001u
+#define LYR_PMC_EV_SAFE_CAUSE_DISABLE_MASK  0x0002u
+#define LYR_PMC_EV_SAFE_CAUSE_RETRY_MASK    0x0004u
+#define LYR_PMC_EV_SAFE_CAUSE_REQUEST_MASK  0x0008u
+#define LYR_PMC_EV_SAFE_CAUSE_TRIP_MASK     0x0010u
+
+/* Unexpected acknowledge of a rail, in the index of LYR_PMC_EV_UNEXP_ACK */
+#define LYR_PMC_EV_UNEXP_ACK_RAIL_INDEX(r)  (8u + (unsigned)(r))
+
 #endif /* LYR_PMC_REGS_H */

@@ -2,6 +2,8 @@
  * lyr_regmap_dpi.c : register header entries for the testbench
  * ========================================================================== */
 
+#include <string.h>
+
 #include "../../sw/lyr_pmc_regs.h"
 
 /* C linkage also when a simulator builds this file as C++ */
@@ -10,6 +12,8 @@ extern "C" {
 #endif
 int lyr_hdr_count(void);
 void lyr_hdr_entry(int idx, int *offset, int *reset, int *rw_mask, int *type);
+int lyr_hdr_event_count(void);
+int lyr_hdr_event(const char *name, int *code, int *source);
 #ifdef __cplusplus
 }
 #endif
@@ -204,4 +208,68 @@ void lyr_hdr_entry(int idx, int *offset, int *reset, int *rw_mask, int *type)
   *reset = (int)entries[idx].reset;
   *rw_mask = (int)entries[idx].rw_mask;
   *type = (int)entries[idx].type;
+}
+
+/* --------------------------------------------------------------------------
+ * Event codes
+ * -------------------------------------------------------------------------- */
+
+typedef struct {
+  const char *name;
+  unsigned code;
+  unsigned source;
+} event_entry_t;
+
+#define EVENT(name, source) {#name, LYR_PMC_EV_##name, LYR_PMC_EV_SRC_##source}
+
+static const event_entry_t events[] = {
+  EVENT(COMMIT, REGS),
+  EVENT(ENABLE, REGS),
+  EVENT(DISABLE, REGS),
+  EVENT(TABLE_ERR, REGS),
+  EVENT(STALE, TELEM),
+  EVENT(FRESH, TELEM),
+  EVENT(OC, TELEM),
+  EVENT(OVERRUN, PROXY),
+  EVENT(CAL_BOUND, PROXY),
+  EVENT(CEIL_ON, LIMIT),
+  EVENT(CEIL_OFF, LIMIT),
+  EVENT(PAIR_DISCARD, CLIMB),
+  EVENT(PHASE_CHANGE, CLIMB),
+  EVENT(PAIR_SKIP, CLIMB),
+  EVENT(CLIMB_START, CLIMB),
+  EVENT(THERM_THROTTLE, THERM),
+  EVENT(THERM_TRIP, THERM),
+  EVENT(THERM_RELEASE, THERM),
+  EVENT(THERM_STALE, THERM),
+  EVENT(DROOP, DROOP),
+  EVENT(REG_RETRY, DVFS),
+  EVENT(REG_FAULT, DVFS),
+  EVENT(SAFE_ENTER, DVFS),
+  EVENT(SAFE_EXIT, DVFS),
+  EVENT(CLK_FAULT, DVFS),
+  EVENT(UNEXP_ACK, DVFS),
+  EVENT(CLK_TRANS, DVFS),
+};
+
+int lyr_hdr_event_count(void)
+{
+  return (int)(sizeof(events) / sizeof(events[0]));
+}
+
+/* Returns 0 when the header defines no code of that name */
+int lyr_hdr_event(const char *name, int *code, int *source)
+{
+  int i;
+
+  for (i = 0; i < lyr_hdr_event_count(); i++) {
+    if (strcmp(events[i].name, name) == 0) {
+      *code = (int)events[i].code;
+      *source = (int)events[i].source;
+      return 1;
+    }
+  }
+  *code = -1;
+  *source = -1;
+  return 0;
 }

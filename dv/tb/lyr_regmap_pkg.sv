@@ -312,4 +312,45 @@ package lyr_regmap_pkg;
     return base + addr_t'(4 * index);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Event codes and sources
+  // --------------------------------------------------------------------------
+  typedef struct {
+    string       name;
+    logic [7:0]  code;
+    int unsigned source;
+  } event_desc_t;
+
+  localparam int unsigned NUM_EVENT_CODES = 27;
+
+  localparam event_desc_t EVENT_CODES[NUM_EVENT_CODES] = '{
+      '{"COMMIT",          8'h01, 0},
+      '{"ENABLE",          8'h02, 0},
+      '{"DISABLE",         8'h03, 0},
+      '{"TABLE_ERR",       8'h04, 0},
+      '{"STALE",           8'h10, 1},
+      '{"FRESH",           8'h11, 1},
+      '{"OC",              8'h12, 1},
+      '{"OVERRUN",         8'h20, 2},
+      '{"CAL_BOUND",       8'h21, 2},
+      '{"CEIL_ON",         8'h30, 3},
+      '{"CEIL_OFF",        8'h31, 3},
+      '{"PAIR_DISCARD",    8'h40, 4},
+      '{"PHASE_CHANGE",    8'h41, 4},
+      '{"PAIR_SKIP",       8'h42, 4},
+      '{"CLIMB_START",     8'h43, 4},
+      '{"THERM_THROTTLE",  8'h50, 5},
+      '{"THERM_TRIP",      8'h51, 5},
+      '{"THERM_RELEASE",   8'h52, 5},
+      '{"THERM_STALE",     8'h53, 5},
+      '{"DROOP",           8'h60, 6},
+      '{"REG_RETRY",       8'h70, 7},
+      '{"REG_FAULT",       8'h71, 7},
+      '{"SAFE_ENTER",      8'h72, 7},
+      '{"SAFE_EXIT",       8'h73, 7},
+      '{"CLK_FAULT",       8'h74, 7},
+      '{"UNEXP_ACK",       8'h75, 7},
+      '{"CLK_TRANS",       8'h76, 7}
+  };
+
 endpackage

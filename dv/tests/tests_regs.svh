@@ -1199,6 +1199,12 @@ import "DPI-C" function void lyr_hdr_entry(
   output int write_mask,
   output int kind
 );
+import "DPI-C" function int lyr_hdr_event_count();
+import "DPI-C" function int lyr_hdr_event(
+  input  string name,
+  output int    code,
+  output int    source
+);
 `endif
 
 localparam int HEADER_TYPE_RO = 0;
@@ -1317,8 +1323,31 @@ task automatic test_regmap_header();
           ));
     end
   end
+
+  // Event codes against the specification
+  check_header_events();
 `endif
 endtask
+
+`ifndef LYR_NO_REGMAP_DPI
+task automatic check_header_events();
+  int code;
+  int source;
+  if (lyr_hdr_event_count() != NUM_EVENT_CODES) begin
+    error($sformatf("header lists %0d event codes, expected %0d", lyr_hdr_event_count(),
+                    NUM_EVENT_CODES));
+  end
+  foreach (EVENT_CODES[i]) begin
+    if (!lyr_hdr_event(EVENT_CODES[i].name, code, source)) begin
+      error($sformatf("EV_%s is missing from the header", EVENT_CODES[i].name));
+    end else if (code != int'(EVENT_CODES[i].code) || source != int'(EVENT_CODES[i].source)) begin
+      error($sformatf("header EV_%s code 0x%02h source %0d, expected 0x%02h source %0d",
+                      EVENT_CODES[i].name, code, source, EVENT_CODES[i].code,
+                      EVENT_CODES[i].source));
+    end
+  end
+endtask
+`endif
 
 // ----------------------------------------------------------------------------
 // Reset in the middle of traffic
