@@ -3238,6 +3238,8 @@ Work tick at the settle point                        Loads the previous sample o
 --------------
 
 The climber is shipped with one set of settings for every workload and cap.
+With them, on a steady workload and cap, every pair that ends after epoch 60
+of the climb must reach at least 97 % of the optimum throughput under the cap.
 Its own fields take these values at reset. The set was chosen from the ranges
 of the chip's cluster parameters (512 to 1280 operations per cycle, 6 to
 12 nF, usable rail 0.73 to 1.38 V) on a closed-loop model of the plant, never

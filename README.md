@@ -213,7 +213,7 @@ requirements' figures.
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
 | Power over the cap, both rails near full scale, unequal gains | 0.00 % | at most 2 % | `make test` |
-| Cap-and-climb throughput, % of the SciPy optimum over a full pair ending by epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.01 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 98.85 (99.46 and 99.32 at the first and second seeds) | at least 97 % | `make test`, `make test-seeds` |
+| Cap-and-climb throughput, % of the SciPy optimum over the one full pair ending at epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.01 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 98.85 (99.46 and 99.32 at the first and second seeds) | at least 97 % in every pair ending after epoch 60 on a steady workload and cap | `make test`, `make test-seeds` |
 | Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 99.12, 99.55, 98.60; heterogeneous 99.08, 99.29, 99.05; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
 | Review cases of λ as the price of a watt | optimum inside an entry 99.43 % with no rail command in the last 15 pairs, but λ ramps by 142 against a band of 62 (`climb_r17_inside_entry`, a known failure); current limit binding 99.40 %, entry 15, current 3.00 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.30, 97.68, 98.93 % (`climb_r20_*`); 20 % cap cut 99.12 %, 12 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 23 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
 | Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 99.39 %, current 2.92 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
