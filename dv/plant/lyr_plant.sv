@@ -354,6 +354,44 @@ module lyr_plant
   );
 
   // --------------------------------------------------------------------------
+  // Compute samples from the codes
+  // --------------------------------------------------------------------------
+  // With code_sense set, the compute voltage sample is 16 times the settled
+  // regulator code and the current sample is 100 plus the sum over clusters
+  // of weight x running fcode x settled vcode / 128, with no noise.
+  bit  code_sense;
+  real code_weight[NUM_CLUSTERS];
+
+  initial begin
+    code_sense = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      code_weight[c] = 0.0;
+    end
+  end
+
+  function automatic int running_fcode(input int cluster);
+    return int'(f_ghz[cluster] / FCODE_STEP_GHZ);
+  endfunction
+
+  function automatic int code_sense_current();
+    int  vcode;
+    real current;
+    vcode   = (u_reg_compute.settled_code < 0) ? 0 : u_reg_compute.settled_code;
+    current = 0.0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      current += code_weight[c] * real'(running_fcode(c)) * real'(vcode);
+    end
+    return 100 + int'($floor(current / 128.0));
+  endfunction
+
+  always @(posedge clk) begin
+    u_sense_compute.code_mode <= code_sense;
+    u_sense_compute.code_v    <= 16 * ((u_reg_compute.settled_code < 0) ? 0 :
+                                       u_reg_compute.settled_code);
+    u_sense_compute.code_i    <= code_sense_current();
+  end
+
+  // --------------------------------------------------------------------------
   // Thermal network
   // --------------------------------------------------------------------------
   always_comb begin

@@ -36,6 +36,11 @@ module lyr_plant_rail_sensor
   bit  muted;
   int  phase_cycles;
 
+  // Samples taken from the codes instead of the rail
+  bit  code_mode;
+  int  code_v;
+  int  code_i;
+
   initial begin
     v_scale        = 1.0;
     i_scale        = 1.0;
@@ -48,6 +53,9 @@ module lyr_plant_rail_sensor
     dropout_us     = 0;
     muted          = 1'b0;
     phase_cycles   = PHASE_CYCLES;
+    code_mode      = 1'b0;
+    code_v         = 0;
+    code_i         = 0;
   end
 
   // Next sample or samples replaced by a wild value; -1 keeps the true value
@@ -108,6 +116,10 @@ module lyr_plant_rail_sensor
     if (phase == phase_cycles && dropout_us == 0 && !muted) begin
       v_lsb_value = v_true * v_scale / SAMPLE_V_LSB + noise_lsb * gaussian();
       i_lsb_value = i_true * i_scale / I_LSB + noise_lsb * gaussian();
+      if (code_mode) begin
+        v_lsb_value = real'(code_v);
+        i_lsb_value = real'(code_i);
+      end
       v_code <= to_code(v_lsb_value);
       i_code <= to_code(i_lsb_value);
       if (glitch_count > 0) begin

@@ -65,6 +65,7 @@ module lyr_plant_regulator #(
   int       cmd_count = 0;
   int       ack_count = 0;
   int       last_ack_code = -1;
+  int       settled_code = -1;
 
   // Volts of a code as the regulator settles on it
   function automatic real target_volts(input int code);
@@ -144,8 +145,9 @@ module lyr_plant_regulator #(
         if (setpoint < goal - step) setpoint = setpoint + step;
         else if (setpoint > goal + step) setpoint = setpoint - step;
         else begin
-          setpoint = goal;
-          settled  = 1'b1;
+          setpoint     = goal;
+          settled      = 1'b1;
+          settled_code = active.code;
         end
       end else if (wait_left > 0) begin
         wait_left--;
