@@ -543,6 +543,7 @@ module tb;
   `include "tests_log.svh"
   `include "tests_log_regs.svh"
   `include "tests_gls.svh"
+  `include "tests_limit_faults.svh"
 
   initial begin
     bit found;
@@ -586,6 +587,9 @@ module tb;
     end
     if (!found) begin
       run_gls_test(test_name, found);
+    end
+    if (!found) begin
+      run_limit_faults_test(test_name, found);
     end
     if (!found) begin
       error($sformatf("unknown test '%s'", test_name));
