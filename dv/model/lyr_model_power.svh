@@ -130,6 +130,8 @@ class power_model;
   localparam int NO_LIMIT = 255;
   localparam int SHIFT_MAX = 10;
   localparam int HELD_DELAY = 13;
+  localparam int FRACTION_BITS = 8;
+  localparam int COUNT_MAX = 255;
 
   power_config cfg;
   power_config staged;
@@ -159,10 +161,12 @@ class power_model;
   longint      acc            [3];
   int          count          [3];
   int          window         [3];
+  longint      window_state   [3];
   longint      i_acc;
   int          i_count;
   int          count_at_commit [3];
   int          i_filt;
+  longint      i_filt_state;
   int          headroom;
   int          tightest;
   int          lambda;
@@ -259,6 +263,7 @@ class power_model;
       count[w]           = 0;
       count_at_commit[w] = 0;
       window[w]          = 0;
+      window_state[w]    = 0;
     end
     for (int n = 0; n < 4; n++) begin
       overshoot[n] = 0;
@@ -290,6 +295,7 @@ class power_model;
     i_acc          = 0;
     i_count        = 0;
     i_filt         = 0;
+    i_filt_state   = 0;
     lambda         = 0;
     lambda_strobes = 0;
     lambda_drops   = 0;
@@ -456,12 +462,13 @@ class power_model;
   // --------------------------------------------------------------------------
   // Limiter
   // --------------------------------------------------------------------------
-  static function int ewma(int y, int m, int alpha);
+  // State with fraction bits, rounded up so that it reaches a steady mean
+  static function longint ewma(longint state, int m, int alpha);
     longint d;
     longint q;
-    d = longint'(m) - longint'(y);
-    q = (longint'(alpha) * ((d < 0) ? -d : d) + 64'd32768) >> 16;
-    return (d >= 0) ? int'(longint'(y) + q) : int'(longint'(y) - q);
+    d = (longint'(m) <<< FRACTION_BITS) - state;
+    q = (longint'(alpha) * ((d < 0) ? -d : d) + 64'd65535) >> 16;
+    return (d >= 0) ? state + q : state - q;
   endfunction
 
   function int clamp_shift(int s);
@@ -503,7 +510,8 @@ class power_model;
       acc[w] += longint'(total_pwr);
       count[w]++;
       if (count[w] >= (1 << s)) begin
-        window[w] = ewma(window[w], int'(acc[w] >> s), cfg.alpha[w]);
+        window_state[w] = ewma(window_state[w], int'(acc[w] >> s), cfg.alpha[w]);
+        window[w]       = int'(window_state[w] >>> FRACTION_BITS);
         acc[w]    = 0;
         count[w]  = 0;
       end
@@ -513,7 +521,8 @@ class power_model;
     i_acc += longint'(snap_i[0]);
     i_count++;
     if (i_count >= (1 << s)) begin
-      i_filt  = ewma(i_filt, int'(i_acc >> s), cfg.alpha[0]);
+      i_filt_state = ewma(i_filt_state, int'(i_acc >> s), cfg.alpha[0]);
+      i_filt       = int'(i_filt_state >>> FRACTION_BITS);
       i_acc   = 0;
       i_count = 0;
     end
@@ -684,8 +693,19 @@ class power_model;
   // Ceiling step while any channel is hot
   function int fall_step();
     int step;
-    step = 1 + (excess >> cfg.step_shift);
-    return (step > cfg.step_max) ? cfg.step_max : step;
+    int step_limit;
+    step_limit = (cfg.step_max == 0) ? 1 : cfg.step_max;
+    step       = 1 + (excess >> cfg.step_shift);
+    return (step > step_limit) ? step_limit : step;
+  endfunction
+
+  // Any channel's sample above its limit less its guard, which holds back a
+  // due rise
+  function bit sample_high();
+    if (total_pwr > cfg.limit[0] - cfg.guard[0]) return 1'b1;
+    if (total_pwr > cfg.limit[1] - cfg.guard[1]) return 1'b1;
+    if (total_pwr > cfg.limit[2] - cfg.guard[2]) return 1'b1;
+    return snap_i[0] > cfg.ilimit - cfg.iguard;
   endfunction
 
   function void release_ceiling();
@@ -701,8 +721,10 @@ class power_model;
   endfunction
 
   // One microsecond of the ceiling, after the channels. A fall from an
-  // inactive ceiling starts at the highest held code, and a rise releases
-  // above the highest grant without the limiter ceiling.
+  // inactive ceiling starts at the highest held code. A due rise releases a
+  // ceiling at or above the highest grant without the limiter ceiling, and
+  // otherwise waits while any sample is above its limit less its guard. An
+  // active ceiling is never left under the floor.
   function void ceiling_step();
     int base;
     int next;
@@ -742,17 +764,24 @@ class power_model;
     end else if (any_over) begin
       rise_count = 0;
     end else begin
-      rise_count++;
+      if (rise_count < COUNT_MAX) begin
+        rise_count++;
+      end
       if (rise_count >= rise_limit) begin
-        rise_count = 0;
-        if (ceil_active) begin
-          if (ceiling + 1 > highest_grant) begin
-            release_ceiling();
-          end else begin
-            ceiling++;
-          end
+        if (!ceil_active) begin
+          rise_count = 0;
+        end else if (ceiling >= highest_grant) begin
+          rise_count = 0;
+          release_ceiling();
+        end else if (!sample_high()) begin
+          rise_count = 0;
+          ceiling++;
         end
       end
+    end
+
+    if (ceil_active && ceiling < cfg.ceil_floor) begin
+      ceiling = cfg.ceil_floor;
     end
   endfunction
 
