@@ -683,7 +683,7 @@ LAMBDA_CFG          3:0      LAMBDA_SHIFT              3         Shift of λ's e
 LAMBDA_RANGE        15:0     LAMBDA_MIN                0         λ lower clamp
 LAMBDA_RANGE        31:16    LAMBDA_MAX                FFFF      λ upper clamp
 CEIL_CFG            3:0      STEP_SHIFT                4         Ceiling step shift
-CEIL_CFG            7:4      STEP_MAX                  8         Largest ceiling step
+CEIL_CFG            7:4      STEP_MAX                  8         Largest ceiling step, 0 acts as 1
 CEIL_CFG            15:8     RISE_US                   4         µs per ceiling rise
 CEIL_CFG            23:16    CEIL_FLOOR                10        Lowest ceiling
 CEIL_CFG            31:24    FALL_US                   4         µs between ceiling falls
@@ -949,12 +949,18 @@ fresh value) is used. TOTAL_PWR shows x.
 9.2 Windows
 -----------
 
-Window *i* (0 fast, 1 mid, 2 slow) accumulates x every µs. After 2\ :sup:`s`
+Window *i* (0 fast, 1 mid, 2 slow) accumulates x every µs. Its state Y
+holds 8 fraction bits (units of 1/256 of the power unit). After 2\ :sup:`s`
 samples, where s is SHIFTi clamped to 0 to 10, it takes the mean
 ``m = acc >> s``, clears the accumulator and updates
 
-``d = m − y``, ``q = (ALPHAi × |d| + 2^15) >> 16``, ``y ← y + q`` if d ≥ 0,
-else ``y ← y − q``.
+``d = 256 × m − Y``, ``q = (ALPHAi × |d| + 2^16 − 1) >> 16``, ``Y ← Y + q`` if
+d ≥ 0, else ``Y ← Y − q``.
+
+The window value is ``y = Y >> 8``, the integer part. WINDOWi shows y, and the
+headroom and the ceiling use y. Because q is rounded up and never exceeds |d|,
+Y never passes 256 × m and reaches it exactly under a steady mean when ALPHAi
+is not 0, so y then equals m.
 
 Every window value starts at 0 after reset and runs whether or not the
 controller is enabled. A commit restarts every window's sample count and
@@ -962,7 +968,9 @@ accumulator (the window values are kept), so that a changed SHIFTi never
 averages samples taken under the old one. The sample of the commit's own µs
 is the first of the new interval. The time constant is 2\ :sup:`s` / (ALPHAi / 65536) µs.
 The current filter uses window 0's s and α on the compute rail's median
-current, snapshotted at the same µs tick as the power, with the same update.
+current, snapshotted at the same µs tick as the power, with the same update
+and the same 8 fraction bits. I_FILT shows its integer part, which the ceiling
+uses as the filter value.
 
 9.3 Headroom and λ
 ------------------
@@ -1069,15 +1077,17 @@ Condition                           Action
 ==================================  ===============================================
 Any channel hot                     Fall. The step is min(STEP_MAX, 1 + (e >>
                                     STEP_SHIFT)), where e is the largest x − (L − M)
-                                    over the hot channels. An inactive ceiling
-                                    becomes active and starts from the highest
-                                    held code H. The ceiling never goes below
-                                    CEIL_FLOOR.
+                                    over the hot channels and STEP_MAX of 0 acts
+                                    as 1. An inactive ceiling becomes active and
+                                    starts from the highest held code H.
 No channel hot, any channel over    Hold.
-No channel over                     Rise by one code every RISE_US µs. When a rise
-                                    would take the ceiling above the arbiter's
-                                    highest grant without the limiter ceiling, the
-                                    ceiling releases instead.
+No channel over                     Rise by one code every RISE_US µs. A rise that
+                                    is due waits, and the ceiling holds, while any
+                                    channel's sample x is above L − G. When the
+                                    ceiling is at or above the arbiter's highest
+                                    grant without the limiter ceiling, a due rise
+                                    releases the ceiling instead, whatever the
+                                    samples.
 ==================================  ===============================================
 
 H is the highest of the sequencer's held codes ``fcode_held[c]`` over the
@@ -1091,14 +1101,18 @@ An inactive ceiling reads 255. The ceiling is inactive while the controller is
 disabled. Activation and release each log an event.
 
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
-ceiling, or H when the ceiling is inactive. An active ceiling
+ceiling, or H when the ceiling is inactive. A rise sets an active ceiling to
+max(CEIL_FLOOR, b + 1) and a hold to max(CEIL_FLOOR, b), so the ceiling never
+goes below CEIL_FLOOR, even after a commit raises the floor. An active ceiling
 falls again only when at least FALL_US µs have passed since its last fall (0
 acts as 1), and holds in the µs between. The activating fall is never held
 back, and a release restarts the count. The spacing lets a frequency cut
 reach the sampled power before the next cut, because a relock and the
 telemetry take several µs, and a ceiling that fell every µs would cut far past
 what the cap needs. The rise count
-restarts whenever a channel is over. RISE_US of 0 acts as 1. The overshoots
+restarts whenever a channel is over, and at every rise. A rise that waits for
+the samples keeps its count, so it is taken at the first µs with every sample
+at most L − G. RISE_US of 0 acts as 1. The overshoots
 are tracked only while enabled, are cleared while disabled, and include the
 present µs. Disabling with the
 ceiling active releases it.
@@ -1121,7 +1135,10 @@ Note that the ceiling acts on every window, so a mid or slow limit below the
 fixed point's power is enforced in fixed mode too. The margin term O >> 2
 keeps the ceiling falling after a large cap step until the sample is well
 below the limit, so that the lagging fast window crosses the limit within two
-time constants.
+time constants. A due rise waits for the samples because the windows lag the
+power. A ceiling that rose while only the windows were under their limits
+would keep raising the power until the fast window caught up with it, and the
+fast window would then pass the cap.
 
 10 Arbiter and sequencer
 ========================
