@@ -19,6 +19,9 @@ package lyr_limit_pkg;
   localparam int unsigned EXCESS_W     = PWR_W + 2;
   localparam int unsigned IEXCESS_W    = SAMPLE_W + 2;
   localparam int unsigned PHASE_W      = 4;
+  localparam int unsigned FRAC_W       = 8;
+  localparam int unsigned WVALUE_W     = PWR_W + FRAC_W;
+  localparam int unsigned IVALUE_W     = SAMPLE_W + FRAC_W;
   // verilog_format: on
 
   typedef logic [PHASE_W-1:0] phase_t;

@@ -35,8 +35,8 @@ module lyr_limit_window
   localparam int unsigned ACC_W        = PWR_W + SHIFT_MAX;
   localparam int unsigned IACC_W       = SAMPLE_W + SHIFT_MAX;
   localparam int unsigned SCOUNT_W     = SHIFT_MAX;
-  localparam int unsigned DIFF_W       = PWR_W;
-  localparam int unsigned ROUND_SHIFT  = 15;
+  localparam int unsigned DIFF_W       = WVALUE_W;
+  localparam int unsigned ROUND_SHIFT  = ALPHA_W;
   localparam int unsigned MPROD_W      = DIFF_W + ALPHA_W;
   localparam int unsigned RPROD_W      = MPROD_W - ROUND_SHIFT;
   localparam int unsigned DIGIT_W      = 4;
@@ -153,8 +153,8 @@ module lyr_limit_window
   // ==========================================================================
   // Channel c enters the difference stage at PH_DIFF + c and leaves the
   // update stage at PH_UPDATE + c, one channel per cycle.
-  pwr_t    [NUM_WINDOWS-1:0] window_q;
-  sample_t                   i_filt_q;
+  logic [NUM_WINDOWS-1:0][WVALUE_W-1:0] window_q;
+  logic [   IVALUE_W-1:0]               i_filt_q;
 
   logic    [     CHAN_W-1:0] diff_chan;
   logic    [     CHAN_W-1:0] mul_chan;
@@ -178,8 +178,8 @@ module lyr_limit_window
   // Difference to the mean
   // --------------------------------------------------------------------------
   logic                en_diff;
-  pwr_t                mean;
-  pwr_t                value;
+  logic   [DIFF_W-1:0] mean;
+  logic   [DIFF_W-1:0] value;
   logic   [  DIFF_W:0] diff_up;
   logic   [DIFF_W-1:0] diff_down;
   logic   [DIFF_W-1:0] diff_q;
@@ -200,13 +200,20 @@ module lyr_limit_window
     end
   end
 
-  // Four channels fill the two-bit select, so no read passes the end
-  pwr_t   [NUM_CHAN-1:0] chan_mean;
-  pwr_t   [NUM_CHAN-1:0] chan_value;
-  alpha_t [NUM_CHAN-1:0] chan_alpha;
+  // Four channels fill the two-bit select, so no read passes the end. The
+  // means are aligned to the fraction bits of the values.
+  logic   [NUM_CHAN-1:0][DIFF_W-1:0] chan_mean;
+  logic   [NUM_CHAN-1:0][DIFF_W-1:0] chan_value;
+  alpha_t [NUM_CHAN-1:0]             chan_alpha;
 
-  assign chan_mean  = {PWR_W'(imean_q), mean_q};
-  assign chan_value = {PWR_W'(i_filt_q), window_q};
+  always_comb begin
+    for (int k = 0; k < NUM_WINDOWS; k++) begin
+      chan_mean[k] = {mean_q[k], FRAC_W'(0)};
+    end
+    chan_mean[CHAN_CURRENT] = DIFF_W'({imean_q, FRAC_W'(0)});
+  end
+
+  assign chan_value = {DIFF_W'(i_filt_q), window_q};
   assign chan_alpha = {window_alpha[WIN_FAST], window_alpha};
 
   always_comb begin
@@ -243,19 +250,14 @@ module lyr_limit_window
   // They are loaded before each use and carry no reset, which keeps the reset
   // out of the multiplier cone.
   logic                                  en_mul;
-  logic [PART_W-DIGIT_W-1:0]             part_first_q;
-  logic [     NUM_PARTS-1:1][PART_W-1:0] part_q;
+  logic [     NUM_PARTS-1:0][PART_W-1:0] part_q;
   logic                                  product_neg_q;
 
   assign en_mul = mul_slot && chan_due[mul_chan];
 
-  // The lowest digit of the first product lies below the rounding bit and
-  // never carries into it, so it is not stored
   always_ff @(posedge clk) begin
     if (en_mul) begin
-      part_first_q <= (PART_W - DIGIT_W)'(
-          (PART_W'(diff_q) * PART_W'(alpha_q[DIGIT_W-1:0])) >> DIGIT_W);
-      for (int n = 1; n < NUM_PARTS; n++) begin
+      for (int n = 0; n < NUM_PARTS; n++) begin
         part_q[n] <= PART_W'(diff_q) * PART_W'(alpha_q[n*DIGIT_W+:DIGIT_W]);
       end
       product_neg_q <= diff_neg_q;
@@ -263,45 +265,49 @@ module lyr_limit_window
   end
 
   // --------------------------------------------------------------------------
-  // Round half up
+  // Round up
   // --------------------------------------------------------------------------
-  // The step keeps one bit below the result, and the update adds it as the
-  // carry in, so that the rounding increment needs no adder of its own
+  // The step is rounded away from zero, so that a window always moves while
+  // it differs from its mean and never stalls short of it. The step is kept
+  // with a flag for any product bit below it, and the update adds the flag
+  // as the carry in, so that the rounding increment needs no adder of its own.
   logic               en_round;
   logic [MPROD_W-1:0] product_sum;
   logic [RPROD_W-1:0] step_q;
+  logic               step_inexact_q;
   logic               step_neg_q;
 
   assign en_round = round_slot && chan_due[round_chan];
 
   always_comb begin
-    product_sum = MPROD_W'(part_first_q) << DIGIT_W;
-    for (int n = 1; n < NUM_PARTS; n++) begin
+    product_sum = '0;
+    for (int n = 0; n < NUM_PARTS; n++) begin
       product_sum = product_sum + (MPROD_W'(part_q[n]) << (n * DIGIT_W));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_q     <= '0;
-      step_neg_q <= 1'b0;
+      step_q         <= '0;
+      step_inexact_q <= 1'b0;
+      step_neg_q     <= 1'b0;
     end else if (en_round) begin
-      step_q     <= RPROD_W'(product_sum >> ROUND_SHIFT);
-      step_neg_q <= product_neg_q;
+      step_q         <= RPROD_W'(product_sum >> ROUND_SHIFT);
+      step_inexact_q <= (product_sum[ROUND_SHIFT-1:0] != '0);
+      step_neg_q     <= product_neg_q;
     end
   end
 
   // --------------------------------------------------------------------------
   // Window and filter values
   // --------------------------------------------------------------------------
-  // With the step s = 2h + b, the rounded step is h + b. A negative step is
-  // subtracted by adding ~h with the carry !b.
+  // With the truncated step t and the inexact flag b, the step is t + b. A
+  // negative step is subtracted by adding ~t with the carry !b.
   logic [NUM_CHAN-1:0] en_value;
-  pwr_t                value_now;
-  pwr_t                step_half;
-  pwr_t                step_addend;
+  logic [  DIFF_W-1:0] value_now;
+  logic [  DIFF_W-1:0] step_addend;
   logic                step_carry;
-  pwr_t                value_next;
+  logic [  DIFF_W-1:0] value_next;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -310,10 +316,9 @@ module lyr_limit_window
   end
 
   assign value_now   = chan_value[update_chan];
-  assign step_half   = step_q[RPROD_W-1:1];
-  assign step_addend = step_neg_q ? ~step_half : step_half;
-  assign step_carry  = step_neg_q ^ step_q[0];
-  assign value_next  = value_now + step_addend + PWR_W'(step_carry);
+  assign step_addend = step_neg_q ? ~step_q : step_q;
+  assign step_carry  = step_neg_q ^ step_inexact_q;
+  assign value_next  = value_now + step_addend + DIFF_W'(step_carry);
 
   for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window
     always_ff @(posedge clk) begin
@@ -329,14 +334,18 @@ module lyr_limit_window
     if (!rst_n) begin
       i_filt_q <= '0;
     end else if (en_value[CHAN_CURRENT]) begin
-      i_filt_q <= value_next[SAMPLE_W-1:0];
+      i_filt_q <= value_next[IVALUE_W-1:0];
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign window = window_q;
-  assign i_filt = i_filt_q;
+  // Every reader takes the integer part
+  for (genvar k = 0; k < NUM_WINDOWS; k++) begin : g_window_out
+    assign window[k] = window_q[k][WVALUE_W-1:FRAC_W];
+  end : g_window_out
+
+  assign i_filt = i_filt_q[IVALUE_W-1:FRAC_W];
 
 endmodule

@@ -4,6 +4,7 @@
 
 module lyr_limit_sva
   import lyr_pkg::*;
+  import lyr_limit_pkg::*;
 (
     input logic                           clk,
     input logic                           rst_n,
@@ -93,11 +94,11 @@ module lyr_limit_sva
   localparam int unsigned W_COUNT        = NUM_WINDOWS * 10 + 1;
   localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
                                            + NUM_WINDOWS + NUM_WINDOWS * PWR_W + SAMPLE_W;
-  localparam int unsigned W_DIFF         = PWR_W + 1 + ALPHA_W;
-  localparam int unsigned W_MUL          = 4 * (PWR_W + 4) - 4 + 1;
-  localparam int unsigned W_ROUND        = (PWR_W + 1) + 1;
-  localparam int unsigned W_WINDOW       = PWR_W;
-  localparam int unsigned W_IFILT        = SAMPLE_W;
+  localparam int unsigned W_DIFF         = WVALUE_W + 1 + ALPHA_W;
+  localparam int unsigned W_MUL          = 4 * (WVALUE_W + 4) + 1;
+  localparam int unsigned W_ROUND        = WVALUE_W + 1 + 1;
+  localparam int unsigned W_WINDOW       = WVALUE_W;
+  localparam int unsigned W_IFILT        = IVALUE_W;
   localparam int unsigned W_YL           = NUM_WINDOWS * (PWR_W + 1) + (SAMPLE_W + 1);
   localparam int unsigned W_OVER         = (NUM_WINDOWS + 1) + (PWR_W + 1) + 2;
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
