@@ -19,8 +19,10 @@ module lyr_limit_ceiling
     input logic    [   NUM_CHAN-1:0]              over,
 
     // Settings
-    input logic    [NUM_WINDOWS-1:0][PWR_W-1:0] limit,
-    input sample_t                              ilimit,
+    input logic    [NUM_WINDOWS-1:0][PWR_W-1:0]   limit,
+    input logic    [NUM_WINDOWS-1:0][GUARD_W-1:0] guard,
+    input sample_t                                ilimit,
+    input sample_t                                iguard,
     input logic    [            3:0]            ceil_step_shift,
     input logic    [            3:0]            ceil_step_max,
     input logic    [            7:0]            ceil_rise_us,
@@ -46,24 +48,28 @@ module lyr_limit_ceiling
   // Hot test
   // ==========================================================================
   // --------------------------------------------------------------------------
-  // Sample excess over the hot level
+  // Sample excess over the hot level, sample over the guard band
   // --------------------------------------------------------------------------
   logic                          en_excess;
   excess_t     [NUM_WINDOWS-1:0] excess_q;
   logic signed [  IEXCESS_W-1:0] iexcess_q;
+  logic        [   NUM_CHAN-1:0] sample_high_q;
 
   assign en_excess = (phase == PH_EXCESS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      excess_q  <= '0;
-      iexcess_q <= '0;
+      excess_q      <= '0;
+      iexcess_q     <= '0;
+      sample_high_q <= '0;
     end else if (en_excess) begin
       for (int k = 0; k < NUM_WINDOWS; k++) begin
         excess_q[k] <= $signed({2'b0, total}) + $signed({4'b0, margin[k]}) -
             $signed({2'b0, limit[k]});
+        sample_high_q[k] <= ({2'b0, total} + {4'b0, guard[k]}) > {2'b0, limit[k]};
       end
       iexcess_q <= $signed({2'b0, i_snap}) + $signed({2'b0, imargin}) - $signed({2'b0, ilimit});
+      sample_high_q[CHAN_CURRENT] <= ({1'b0, i_snap} + {1'b0, iguard}) > {1'b0, ilimit};
     end
   end
 
@@ -76,7 +82,9 @@ module lyr_limit_ceiling
   logic   [      NUM_CHAN-1:0][  STEP_W-1:0] chan_step;
   logic   [      NUM_CHAN-1:0][  STEP_W-1:0] hot_step_q;
   logic   [        STEP_W-1:0]               fall_step;
+  logic   [        STEP_W-1:0]               step_max;
   logic                                      any_hot_q;
+  logic                                      any_high_q;
   logic                                      any_over_q;
   fcode_t [NUM_CLUSTERS/2-1:0]               held_pair;
   fcode_t [NUM_CLUSTERS/4-1:0]               held_quad;
@@ -92,6 +100,8 @@ module lyr_limit_ceiling
     excess_all[CHAN_CURRENT] = EXCESS_W'(iexcess_q);
   end
 
+  assign step_max = (ceil_step_max == '0) ? STEP_W'(1) : ceil_step_max;
+
   // Each hot channel's step is registered, and the largest is taken in the
   // ceiling stage, because the shift and the four-way maximum together miss
   // the cycle at the slow corner
@@ -100,8 +110,7 @@ module lyr_limit_ceiling
     for (int c = 0; c < NUM_CHAN; c++) begin
       hot[c] = over[c] && !excess_all[c][EXCESS_W-1] && (excess_all[c] != '0);
       scaled = excess_all[c] >> ceil_step_shift;
-      chan_step[c] = (scaled < EXCESS_W'(ceil_step_max))
-                     ? STEP_W'(scaled) + STEP_W'(1) : ceil_step_max;
+      chan_step[c] = (scaled < EXCESS_W'(step_max)) ? STEP_W'(scaled) + STEP_W'(1) : step_max;
     end
   end
 
@@ -120,6 +129,7 @@ module lyr_limit_ceiling
     if (!rst_n) begin
       hot_step_q <= '0;
       any_hot_q  <= 1'b0;
+      any_high_q <= 1'b0;
       any_over_q <= 1'b0;
       held_max_q <= '0;
     end else if (en_step) begin
@@ -127,6 +137,7 @@ module lyr_limit_ceiling
         hot_step_q[c] <= hot[c] ? chan_step[c] : '0;
       end
       any_hot_q  <= |hot;
+      any_high_q <= |sample_high_q;
       any_over_q <= |over;
       held_max_q <= held_max;
     end
@@ -159,6 +170,9 @@ module lyr_limit_ceiling
   logic   [ FCODE_W:0] fall_raw;
   fcode_t              fall_code;
   logic                rise_due;
+  logic                rise_now;
+  fcode_t              kept_base;
+  fcode_t              kept_code;
   logic                activate_now;
 
   assign en_ceil_eval = (phase == PH_CEIL) && enabled;
@@ -179,6 +193,13 @@ module lyr_limit_ceiling
                         (!enabled || (en_ceil_eval && !any_over_q && rise_due &&
                                       (ceiling_q >= grant_max)));
 
+  // A due rise waits while a sample is above its guard band, because the
+  // windows lag the power and would let the ceiling climb past the cap. A
+  // hold or a rise also lifts the ceiling to a floor raised by a commit.
+  assign rise_now  = ceil_active_q && !any_over_q && rise_due && !any_high_q;
+  assign kept_base = rise_now ? ceiling_q + FCODE_W'(1) : ceiling_q;
+  assign kept_code = (kept_base < ceil_floor) ? ceil_floor : kept_base;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ceiling_q     <= FCODE_NONE;
@@ -193,13 +214,15 @@ module lyr_limit_ceiling
         ceiling_q     <= fall_code;
         ceil_active_q <= 1'b1;
         rise_count_q  <= '0;
-      end else if (any_over_q || !ceil_active_q) begin
-        rise_count_q <= '0;
-      end else if (rise_due) begin
-        ceiling_q    <= ceiling_q + FCODE_W'(1);
+      end else if (!ceil_active_q) begin
         rise_count_q <= '0;
       end else begin
-        rise_count_q <= rise_count_q + RISE_W'(1);
+        ceiling_q <= kept_code;
+        if (any_over_q || rise_now) begin
+          rise_count_q <= '0;
+        end else if (!rise_due) begin
+          rise_count_q <= rise_count_q + RISE_W'(1);
+        end
       end
     end
   end

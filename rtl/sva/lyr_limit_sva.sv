@@ -23,6 +23,7 @@ module lyr_limit_sva
     input pwr_t    [NUM_WINDOWS-1:0]      window,
     input sample_t                        i_filt,
     input logic                           any_hot,
+    input logic                           any_high,
     input pwr_t    [NUM_WINDOWS-1:0]      overshoot,
     input sample_t                        iovershoot,
     input logic    [NUM_WINDOWS-1:0][9:0] sample_count,
@@ -103,8 +104,9 @@ module lyr_limit_sva
   localparam int unsigned W_OVER         = (NUM_WINDOWS + 1) + (PWR_W + 1) + 2;
   localparam int unsigned W_OVERSHOOT    = NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_MARGIN       = NUM_WINDOWS * 16 + SAMPLE_W + HEADROOM_W;
-  localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2);
-  localparam int unsigned W_STEP         = NUM_CHAN_STEPS * 4 + 1 + 1 + FCODE_W;
+  localparam int unsigned W_EXCESS       = NUM_WINDOWS * (PWR_W + 2) + (SAMPLE_W + 2)
+                                           + NUM_CHAN_STEPS;
+  localparam int unsigned W_STEP         = NUM_CHAN_STEPS * 4 + 1 + 1 + 1 + FCODE_W;
   localparam int unsigned W_CEILING      = FCODE_W + 1 + 8 + 8;
   localparam int unsigned W_EVENT        = 1 + 1 + FCODE_W;
   localparam int unsigned W_LAMBDA_PIPE  = 2;
@@ -370,6 +372,14 @@ module lyr_limit_sva
   else $error("window interval not restarted by a commit");
 
   // An inactive ceiling starts below the highest held code
+  // No rise while a sample is above its guard band, only a lift to the floor
+  a_no_rise_over_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && $past(ceil_eval) && $past(ceil_active) && $past(any_high) && ceil_active
+    |-> ((ceiling <= $past(ceiling)) || (ceiling == $past(ceil_floor))))
+  else $error("ceiling rose from %0d to %0d with a sample over its guard band", $past(ceiling),
+              ceiling);
+
   a_start_from_held :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -559,6 +569,7 @@ bind lyr_limit lyr_limit_sva u_sva (
     .window         (limit.window),
     .i_filt         (limit.i_filt),
     .any_hot        (u_ceiling.any_hot_q),
+    .any_high       (u_ceiling.any_high_q),
     .overshoot      (overshoot_q),
     .iovershoot     (iovershoot_q),
     .sample_count   (u_window.sample_count_q),
