@@ -478,10 +478,11 @@ module lyr_limit_sva
     |-> ((extra == '0) && !sign_valid))
   else $error("sign history kept across a commit");
 
-  // An error beyond the largest single ask restarts at full rate
+  // An error beyond the largest single ask restarts at full rate, except at
+  // a falling error after a ceiling cut, which leaves the history alone
   a_full_rate_over_ask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && price_valid && over_now |=> ##1 (extra == '0))
+    rst_n && price_valid && over_now && !(cut_now && (error_now < 0)) |=> ##1 (extra == '0))
   else $error("extra shift %0d after an error beyond the largest ask", extra);
 
   a_move_in_bound :
