@@ -303,9 +303,11 @@ module lyr_climb_sva
   assert property (@(posedge clk) disable iff (!rst_n) (en_operand || en_mul) |-> busy)
   else $error("multiplier enabled outside the pair-end computation");
 
+  // A stop gates the operands, so its cycle is left out
   a_operand_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (grad_state == {1'b1, 5'd19}) || (grad_state == {1'b1, 5'd24}) |-> en_operand)
+    ((grad_state == {1'b1, 5'd19}) || (grad_state == {1'b1, 5'd24})) && !(run_q && !run_now)
+      |-> en_operand)
   else $error("multiplier operands not taken in an operand slot of the gradient pass");
 
   // The multiplier ORs the budget operands into the gradient ones, which
