@@ -572,6 +572,7 @@ module lyr_climb_cross
   ) u_fit (
       .clk             (clk),
       .rst_n           (rst_n),
+      .abort           (abort),
       .post_on         (post_on),
       .slot            (slot),
       .seen_rank_first (seen == KIND_RANK1),

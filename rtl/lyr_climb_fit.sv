@@ -14,6 +14,7 @@ module lyr_climb_fit
 ) (
     input logic clk,
     input logic rst_n,
+    input logic abort,
 
     // Schedule and the product seen in this slot
     input logic                       post_on,
@@ -195,13 +196,15 @@ module lyr_climb_fit
     end
   end
 
+  // A stop drops the high half still in flight, so that nothing is written
+  // once the climber is idle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       high_due_q <= 1'b0;
       poorer_q   <= '0;
     end else if (en_high) begin
-      high_due_q <= seen_right;
-      if (high_due_q) begin
+      high_due_q <= seen_right && !abort;
+      if (high_due_q && !abort) begin
         poorer_q[low_index_q] <= eligible[low_index_q] && high_sum[HIGH_W-1];
       end
     end
