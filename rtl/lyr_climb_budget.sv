@@ -205,7 +205,9 @@ module lyr_climb_budget
   end
 
   assign busy = prep_q || wait_q || post_q;
-  assign done = last;
+  // A stop in the last cycle abandons the computation like any other stop,
+  // so it writes no pair end
+  assign done = last && !abort;
 
   function automatic logic at_prep(input logic on, input logic [PREP_W-1:0] count,
                                    input logic [PREP_W-1:0] k);

@@ -155,7 +155,9 @@ module lyr_climb_seq
 
   logic                    check;
 
-  assign first    = busy_q && (count_q == '0);
+  // The limits and tops are formed a cycle after the first, so a stop in the
+  // first cycle takes no sample at all
+  assign first    = busy_q && (count_q == '0) && !abort;
   assign check    = busy_q && (count_q == CNT_CHECK);
   assign en_latch = go || first || check;
 
