@@ -630,6 +630,38 @@ module tb_climb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Idle enables
+  // --------------------------------------------------------------------------
+  // While the climber is idle only the requests may be written, so every
+  // other group of the checker's enable census must be low. The requests are
+  // top-level groups 10 to 17.
+  bit run_now_seen;
+  int idle_cycles;
+  int idle_writes;
+
+  assign run_now_seen = cfg_bus.enable && dvfs_bus.running && !dvfs_bus.safe_active &&
+                        ((cfg_bus.arb_cfg.mode == MODE_CLIMB) ||
+                         (cfg_bus.arb_cfg.mode == MODE_EFFIC));
+
+  always @(posedge clk) begin
+    int others;
+    if (rst_n && check_on && !run_now_seen && !climb_bus.running) begin
+      idle_cycles++;
+      others = int'(u_dut.u_sva.GROUP_TOTAL) - int'(u_dut.u_sva.low_now) -
+               FCODE_W * $countones(u_dut.u_sva.top_en[17:10]);
+      if (others != 0) begin
+        idle_writes++;
+        mismatch("flops enabled while idle", others, 0);
+        if ($test$plusargs("TRACE_IDLE")) begin
+          $display("  top %h meas %h seq %h grad %h budget %h pair %h", u_dut.u_sva.top_en,
+                   u_dut.u_sva.meas_en, u_dut.u_sva.seq_en, u_dut.u_sva.grad_en,
+                   u_dut.u_sva.budget_en, u_dut.u_sva.pair_en);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Stimulus helpers
   // --------------------------------------------------------------------------
   function automatic cfg_climb_t default_climb();
@@ -1606,6 +1638,51 @@ module tb_climb;
     expect_count("crossings refused by the current limit", model.current_refusals, 1);
   endtask
 
+  // A stop in every cycle of the pair-end computation, and the start after
+  // it. The stop comes from CTRL.EN, the safe point or the sequencer in turn,
+  // and the climber stays idle for 1 to 40 cycles. The estimates answer at a
+  // fixed latency, so that the offsets cover the schedule from the pair tick
+  // to its last cycle.
+  task automatic test_stop_phases();
+    int last_offset;
+    int stride;
+    int in_computation;
+    if (!$value$plusargs("STRIDE=%d", stride)) stride = 1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c < 4) set_cluster(c, 10, 1_000_000, 6 + c);
+      else set_cluster(c, 3, 1_000_000, 36 + 4 * c);
+    end
+    est_latency_min = 40;
+    est_latency_max = 40;
+    climb_from_ceiling(12, 2);
+    set_settle(10, 4);
+    wait_pairs(4);
+    set_limits(limit_near(300), 100);
+    wait_pairs(2);
+    last_offset    = 392 + est_latency_max + 220;
+    in_computation = 0;
+    for (int offset = 0; offset <= last_offset; offset += stride) begin
+      wait_epoch_kind(1'b0);
+      wait_epoch_kind(1'b0);
+      wait_cycles(offset);
+      if (model.computing) in_computation++;
+      if ($test$plusargs("TRACE_STOPS")) note($sformatf("stop at offset %0d", offset));
+      case (offset % 3)
+        0: cfg_bus.enable <= 1'b0;
+        1: safe_value = 1'b1;
+        default: running_value = 1'b0;
+      endcase
+      wait_cycles(1 + (offset * 7) % 40);
+      cfg_bus.enable <= 1'b1;
+      safe_value    = 1'b0;
+      running_value = 1'b1;
+    end
+    wait_pairs(3);
+    note($sformatf("%0d stops, %0d inside the computation, %0d idle cycles", last_offset / stride + 1,
+                   in_computation, idle_cycles));
+    expect_count("stops inside the computation", in_computation, 600 / stride);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1632,6 +1709,7 @@ module tb_climb;
       "climb_unit_cross_fit":      test_cross_fit();
       "climb_unit_cross_fit_elastic": test_cross_fit_elastic();
       "climb_unit_cross_current":  test_cross_current();
+      "climb_unit_stop_phases":    test_stop_phases();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
