@@ -521,6 +521,31 @@ module tb_climb;
   endtask
 
 
+  // While the climber is idle only the requests may be written, so every
+  // other group of the checker's enable census must be low. The requests are
+  // top-level groups 10 to 17. The check runs in the scoreboard's own block,
+  // so that it adds no process to the testbench.
+  int idle_cycles;
+
+  task automatic idle_check();
+    bit run_now;
+    int others;
+    run_now = cfg_bus.enable && dvfs_bus.running && !dvfs_bus.safe_active &&
+              ((cfg_bus.arb_cfg.mode == MODE_CLIMB) || (cfg_bus.arb_cfg.mode == MODE_EFFIC));
+    if (run_now || climb_bus.running) return;
+    idle_cycles++;
+    others = int'(u_dut.u_sva.GROUP_TOTAL) - int'(u_dut.u_sva.low_now) -
+             FCODE_W * $countones(u_dut.u_sva.top_en[17:10]);
+    if (others != 0) begin
+      mismatch("flops enabled while idle", others, 0);
+      if ($test$plusargs("TRACE_IDLE")) begin
+        $display("  top %h meas %h seq %h grad %h budget %h pair %h", u_dut.u_sva.top_en,
+                 u_dut.u_sva.meas_en, u_dut.u_sva.seq_en, u_dut.u_sva.grad_en,
+                 u_dut.u_sva.budget_en, u_dut.u_sva.pair_en);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     int pairs_before;
     int starts_before;
@@ -531,7 +556,10 @@ module tb_climb;
       irq_seen  = 0;
     end else begin
       sample_inputs();
-      if (check_on) check_outputs();
+      if (check_on) begin
+        check_outputs();
+        idle_check();
+      end
       pairs_before    = model.pairs;
       entry_check();
       starts_before = model.pair_starts;
@@ -628,38 +656,6 @@ module tb_climb;
       end
     end
   endtask
-
-  // --------------------------------------------------------------------------
-  // Idle enables
-  // --------------------------------------------------------------------------
-  // While the climber is idle only the requests may be written, so every
-  // other group of the checker's enable census must be low. The requests are
-  // top-level groups 10 to 17.
-  bit run_now_seen;
-  int idle_cycles;
-  int idle_writes;
-
-  assign run_now_seen = cfg_bus.enable && dvfs_bus.running && !dvfs_bus.safe_active &&
-                        ((cfg_bus.arb_cfg.mode == MODE_CLIMB) ||
-                         (cfg_bus.arb_cfg.mode == MODE_EFFIC));
-
-  always @(posedge clk) begin
-    int others;
-    if (rst_n && check_on && !run_now_seen && !climb_bus.running) begin
-      idle_cycles++;
-      others = int'(u_dut.u_sva.GROUP_TOTAL) - int'(u_dut.u_sva.low_now) -
-               FCODE_W * $countones(u_dut.u_sva.top_en[17:10]);
-      if (others != 0) begin
-        idle_writes++;
-        mismatch("flops enabled while idle", others, 0);
-        if ($test$plusargs("TRACE_IDLE")) begin
-          $display("  top %h meas %h seq %h grad %h budget %h pair %h", u_dut.u_sva.top_en,
-                   u_dut.u_sva.meas_en, u_dut.u_sva.seq_en, u_dut.u_sva.grad_en,
-                   u_dut.u_sva.budget_en, u_dut.u_sva.pair_en);
-        end
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Stimulus helpers
