@@ -176,6 +176,19 @@ module lyr_plant
     u_invariants.set_tables(compute_entries, uncore_entries);
   endtask
 
+  // Voltage code map of both regulators
+  real volts_base;
+  real volts_per_code;
+
+  initial begin
+    volts_base     = VCODE_BASE_V;
+    volts_per_code = VCODE_STEP_V;
+  end
+
+  function automatic real code_volts(input int code);
+    return volts_base + volts_per_code * real'(code);
+  endfunction
+
   // Voltage the compute table asks for at a frequency; past the top entry the
   // top voltage is kept
   function automatic real table_volts(input real ghz);
@@ -183,10 +196,10 @@ module lyr_plant
     code = ghz / FCODE_STEP_GHZ;
     for (int i = 0; i < VF_ENTRIES; i++) begin
       if (real'(vf_table[RAIL_COMPUTE][i].fcode) >= code - 1.0e-6) begin
-        return vcode_to_volts(int'(vf_table[RAIL_COMPUTE][i].vcode));
+        return code_volts(int'(vf_table[RAIL_COMPUTE][i].vcode));
       end
     end
-    return vcode_to_volts(int'(vf_table[RAIL_COMPUTE][VF_ENTRIES-1].vcode));
+    return code_volts(int'(vf_table[RAIL_COMPUTE][VF_ENTRIES-1].vcode));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -497,8 +510,118 @@ module lyr_plant
       "pdn_period_cycles": u_pdn.period_cycles = value;
       "pdn_z0_ohm":        u_pdn.z0_ohm = value;
       "pdn_zeta":          u_pdn.zeta = value;
+      "vmap_low_code", "vmap_low_v", "vmap_high_code", "vmap_high_v": apply_voltage_map();
+      "load_line_ohm": begin
+        u_reg_compute.load_line_ohm = value;
+        u_reg_uncore.load_line_ohm  = value;
+      end
+      "reg_settle_cycles": begin
+        u_reg_compute.settle_cycles = int'(value);
+        u_reg_uncore.settle_cycles  = int'(value);
+      end
+      "reg_settle_per_code": begin
+        u_reg_compute.settle_per_code = int'(value);
+        u_reg_uncore.settle_per_code  = int'(value);
+      end
+      "reg_settle_jitter": begin
+        u_reg_compute.settle_jitter = int'(value);
+        u_reg_uncore.settle_jitter  = int'(value);
+      end
+      "clk_hop_min":    set_clock_timing(int'(value), -1, -1, -1);
+      "clk_hop_max":    set_clock_timing(-1, int'(value), -1, -1);
+      "clk_lock_min":   set_clock_timing(-1, -1, int'(value), -1);
+      "clk_lock_max":   set_clock_timing(-1, -1, -1, int'(value));
+      "act_fcode_lane": set_fcode_lane(value != 0.0);
+      "sense_v_full", "sense_i_full": apply_sense_scale();
       default:             ;
     endcase
+  endfunction
+
+  // Two points of the voltage map, each defaulting to the package's codes
+  function automatic void apply_voltage_map();
+    real low_code;
+    real high_code;
+    real low_v;
+    real high_v;
+    low_code       = scenario_real("vmap_low_code", 0.0);
+    high_code      = scenario_real("vmap_high_code", 100.0);
+    low_v          = scenario_real("vmap_low_v", vcode_to_volts(int'(low_code)));
+    high_v         = scenario_real("vmap_high_v", vcode_to_volts(int'(high_code)));
+    volts_per_code = (high_v - low_v) / (high_code - low_code);
+    volts_base     = low_v - volts_per_code * low_code;
+    u_reg_compute.volts_base     = volts_base;
+    u_reg_compute.volts_per_code = volts_per_code;
+    u_reg_uncore.volts_base      = volts_base;
+    u_reg_uncore.volts_per_code  = volts_per_code;
+  endfunction
+
+  // Full-scale volts and amps of the 12-bit samples on both rails
+  function automatic void apply_sense_scale();
+    real code_max;
+    code_max = real'((1 << SAMPLE_W) - 1);
+    u_sense_compute.v_scale = SAMPLE_V_LSB * code_max / scenario_real("sense_v_full",
+                                                                     SAMPLE_V_LSB * code_max);
+    u_sense_uncore.v_scale  = u_sense_compute.v_scale;
+    u_sense_compute.i_scale = SAMPLE_I_LSB_COMPUTE * code_max /
+                              scenario_real("sense_i_full", SAMPLE_I_LSB_COMPUTE * code_max);
+    u_sense_uncore.i_scale  = SAMPLE_I_LSB_UNCORE * code_max /
+                              scenario_real("sense_i_full", SAMPLE_I_LSB_UNCORE * code_max);
+  endfunction
+
+  // A negative value leaves a setting as it is
+  function automatic void set_clock_timing(input int hop_min, input int hop_max, input int lock_min,
+                                           input int lock_max);
+    if (hop_min >= 0) begin
+      g_cluster[0].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[1].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[2].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[3].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[4].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[5].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[6].u_clkgen.hop_cycles_min = hop_min;
+      g_cluster[7].u_clkgen.hop_cycles_min = hop_min;
+    end
+    if (hop_max >= 0) begin
+      g_cluster[0].u_clkgen.hop_cycles = hop_max;
+      g_cluster[1].u_clkgen.hop_cycles = hop_max;
+      g_cluster[2].u_clkgen.hop_cycles = hop_max;
+      g_cluster[3].u_clkgen.hop_cycles = hop_max;
+      g_cluster[4].u_clkgen.hop_cycles = hop_max;
+      g_cluster[5].u_clkgen.hop_cycles = hop_max;
+      g_cluster[6].u_clkgen.hop_cycles = hop_max;
+      g_cluster[7].u_clkgen.hop_cycles = hop_max;
+    end
+    if (lock_min >= 0) begin
+      g_cluster[0].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[1].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[2].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[3].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[4].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[5].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[6].u_clkgen.lock_cycles_min = lock_min;
+      g_cluster[7].u_clkgen.lock_cycles_min = lock_min;
+    end
+    if (lock_max >= 0) begin
+      g_cluster[0].u_clkgen.lock_cycles = lock_max;
+      g_cluster[1].u_clkgen.lock_cycles = lock_max;
+      g_cluster[2].u_clkgen.lock_cycles = lock_max;
+      g_cluster[3].u_clkgen.lock_cycles = lock_max;
+      g_cluster[4].u_clkgen.lock_cycles = lock_max;
+      g_cluster[5].u_clkgen.lock_cycles = lock_max;
+      g_cluster[6].u_clkgen.lock_cycles = lock_max;
+      g_cluster[7].u_clkgen.lock_cycles = lock_max;
+    end
+  endfunction
+
+  function automatic void set_fcode_lane(input bit on);
+    g_cluster[0].u_cluster.act_fcode_lane = on;
+    g_cluster[1].u_cluster.act_fcode_lane = on;
+    g_cluster[2].u_cluster.act_fcode_lane = on;
+    g_cluster[3].u_cluster.act_fcode_lane = on;
+    g_cluster[4].u_cluster.act_fcode_lane = on;
+    g_cluster[5].u_cluster.act_fcode_lane = on;
+    g_cluster[6].u_cluster.act_fcode_lane = on;
+    g_cluster[7].u_cluster.act_fcode_lane = on;
   endfunction
 
   function automatic real scenario_real(input string key, input real fallback);

@@ -43,6 +43,10 @@ module lyr_plant_clkgen #(
   // --------------------------------------------------------------------------
   int               hop_cycles = 4;
   int               lock_cycles = 800;
+  // With a minimum set, each hop or relock draws its time from the minimum
+  // up to hop_cycles or lock_cycles
+  int               hop_cycles_min = -1;
+  int               lock_cycles_min = -1;
   int               ack_late_cycles = 0;
   bit               no_ack = 1'b0;
   int               start_vco_code = 128;
@@ -141,11 +145,13 @@ module lyr_plant_clkgen #(
           history.push_back('{kind: CLK_REQ, cycle: cycle, code: target_code,
                             shift: target_shift, ghz: ghz});
           if (target_shift >= 0) begin
-            wait_left = hop_cycles;
+            wait_left = (hop_cycles_min < 0) ? hop_cycles :
+                        $urandom_range(hop_cycles, hop_cycles_min);
             state     = CLK_HOP;
             hop_count++;
           end else begin
-            wait_left = lock_cycles;
+            wait_left = (lock_cycles_min < 0) ? lock_cycles :
+                        $urandom_range(lock_cycles, lock_cycles_min);
             state     = CLK_RELOCK;
             relock_count++;
           end

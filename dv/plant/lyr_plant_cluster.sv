@@ -55,6 +55,7 @@ module lyr_plant_cluster
   int  margin_code;
   bit  act_mute;
   real act_noise;
+  bit  act_fcode_lane;
 
   initial begin
     for (int k = 0; k < NUM_ACT; k++) begin
@@ -66,6 +67,7 @@ module lyr_plant_cluster
     margin_code   = 32;
     act_mute      = 1'b0;
     act_noise     = 0.0;
+    act_fcode_lane = 1'b0;
   end
 
   // --------------------------------------------------------------------------
@@ -151,7 +153,21 @@ module lyr_plant_cluster
     return (total > 0.0) ? total : 1.0;
   endfunction
 
+  // With act_fcode_lane set, lane 0 carries ceff times the mean running
+  // frequency code of the microsecond and the other lanes are zero
   function automatic void form_batch();
+    if (act_fcode_lane) begin
+      count_value = ceff_nf * batch_cycles / (FCODE_STEP_GHZ * CLK_PERIOD_NS *
+                                              real'(SAMPLE_PERIOD_CYCLES));
+      if (count_value > ACT_SAT) begin
+        count_value = ACT_SAT;
+      end
+      for (int k = 0; k < NUM_ACT; k++) begin
+        batch[k] = '0;
+      end
+      batch[0] = ACT_W'($rtoi(count_value + 0.5));
+      return;
+    end
     events_per_cycle = ceff_nf / mix_cap_nf();
     for (int k = 0; k < NUM_ACT; k++) begin
       count_value = act_profile[k] * events_per_cycle * batch_cycles *

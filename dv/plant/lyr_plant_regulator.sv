@@ -49,6 +49,16 @@ module lyr_plant_regulator #(
   bit       no_ack = 1'b0;
   bit       verbose = 1'b0;
   real      start_volts = vcode_to_volts(0);
+  real      volts_base = VCODE_BASE_V;
+  real      volts_per_code = VCODE_STEP_V;
+  real      load_line_ohm = LOAD_LINE_OHM;
+
+  // Settling time after a command in place of the slew, when settle_cycles
+  // is not negative: settle_cycles + settle_per_code per code moved + 0 to
+  // settle_jitter cycles, with the output ramped over that time
+  int       settle_cycles = -1;
+  int       settle_per_code = 0;
+  int       settle_jitter = 0;
 
   // --------------------------------------------------------------------------
   // State and log
@@ -65,10 +75,11 @@ module lyr_plant_regulator #(
   int       cmd_count = 0;
   int       ack_count = 0;
   int       last_ack_code = -1;
+  int       settle_left = 0;
 
   // Volts of a code as the regulator settles on it
   function automatic real target_volts(input int code);
-    return vcode_to_volts(code);
+    return volts_base + volts_per_code * code;
   endfunction
 
   // Force the setpoint, for tests that start the rail elsewhere
@@ -134,13 +145,28 @@ module lyr_plant_regulator #(
       settled          = 1'b0;
       wait_left        = ack_delay + extra_delay_next;
       extra_delay_next = 0;
+      if (settle_cycles >= 0) begin
+        settle_left = settle_cycles + $urandom_range(settle_jitter) + settle_per_code *
+                      int'(((target_volts(active.code) > setpoint) ?
+                            (target_volts(active.code) - setpoint) :
+                            (setpoint - target_volts(active.code))) / volts_per_code + 0.5);
+        wait_left   = 0;
+      end
     end
 
     // Slew toward the target, then count out the ack delay
     if (busy) begin
       goal = target_volts(active.code);
       step = (active.slew + 1) * SLEW_V_PER_US_UNIT / CYCLES_PER_US;
-      if (!settled) begin
+      if (!settled && settle_cycles >= 0) begin
+        if (settle_left > 1) begin
+          setpoint = setpoint + (goal - setpoint) / real'(settle_left);
+          settle_left--;
+        end else begin
+          setpoint = goal;
+          settled  = 1'b1;
+        end
+      end else if (!settled) begin
         if (setpoint < goal - step) setpoint = setpoint + step;
         else if (setpoint > goal + step) setpoint = setpoint - step;
         else begin
@@ -169,6 +195,6 @@ module lyr_plant_regulator #(
   // --------------------------------------------------------------------------
   // Load line
   // --------------------------------------------------------------------------
-  always_comb v_out = v_set - LOAD_LINE_OHM * i_load;
+  always_comb v_out = v_set - load_line_ohm * i_load;
 
 endmodule
