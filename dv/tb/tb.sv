@@ -540,6 +540,7 @@ module tb;
   `include "tests_climb.svh"
   `include "tests_climb_price.svh"
   `include "tests_climb_review.svh"
+  `include "tests_climb_draws.svh"
   `include "tests_log.svh"
   `include "tests_log_regs.svh"
   `include "tests_gls.svh"
@@ -577,6 +578,9 @@ module tb;
     end
     if (!found) begin
       run_review_test(test_name, found);
+    end
+    if (!found) begin
+      run_draw_test(test_name, found);
     end
     if (!found) begin
       run_log_test(test_name, found);

@@ -26,6 +26,7 @@ localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 3;
 localparam int unsigned CLB_GUARD_DIV          = 128;
 localparam int unsigned CLB_STEP_BOUND         = 15;
 localparam int unsigned CLB_OPT_EPOCHS         = 60;
+localparam int unsigned CLB_HOLD_EPOCHS        = 100;
 localparam int unsigned CLB_RANGE_PAIRS        = 12;
 localparam real         CLB_OPT_TARGET         = 97.0;
 localparam real         CLB_CAP_LIMIT          = 2.0;
@@ -737,6 +738,44 @@ task automatic clb_pair_by_epoch(input int last_epoch, output real tput, output 
   power_w = clb_last_pair_power;
   note($sformatf("pair ending at epoch %0d: %0.1f ops/ns, %0.1f W", clb_last_pair_epoch, tput,
                  power_w));
+endtask
+
+// The pair that ends by target_epoch as in clb_pair_by_epoch, then the
+// lowest of the pairs that end after it up to hold_epoch, with the registers
+// checked at every pair end
+real clb_hold_low;
+int  clb_hold_pairs;
+
+task automatic clb_pair_hold(input int target_epoch, input int hold_epoch, output real tput_at,
+                             output real tput_low, output int pairs,
+                             input int enables_from = 0);
+  real power_w;
+  clb_pair_by_epoch(target_epoch, tput_at, power_w, enables_from);
+  clb_hold_low   = 1.0e12;
+  clb_hold_pairs = 0;
+  fork
+    begin
+      while (clb_epoch_index + 2 <= hold_epoch) begin
+        @(clb_pair_tick);
+        clb_hold_pairs++;
+        if (clb_last_pair_tput < clb_hold_low) clb_hold_low = clb_last_pair_tput;
+      end
+    end
+    forever begin
+      @(pwr_us_done);
+      clb_note_window();
+    end
+    forever begin
+      @(clb_pair_done);
+      clb_check_registers();
+    end
+  join_any
+  disable fork;
+  @(posedge clk);
+  pairs    = clb_hold_pairs;
+  tput_low = (pairs > 0) ? clb_hold_low : 0.0;
+  note($sformatf("lowest of %0d pairs up to epoch %0d: %0.1f ops/ns", pairs, hold_epoch,
+                 tput_low));
 endtask
 
 function automatic int clb_table_top();

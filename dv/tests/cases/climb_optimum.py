@@ -15,6 +15,12 @@ The cap is the lowest of the window limits a scenario sets (cap_w, mid_w,
 slow_w). A scenario may also set a compute current limit (ilimit_a), met by
 the rail current under load, and a fixed ceiling on one cluster
 (ceiling_cluster, ceiling_fcode).
+
+Scenarios of the reference plant (climb_draw_*.scn, cap in cap_units) go to
+climb_draw_optimum.tsv instead. Their optimum is found exactly: at each usable
+entry of the draw table every cluster takes an integer code from F_LO up to
+the entry's fcode, with the rail at the entry's voltage, and the best sum
+of throughput with 20 W + sum of C*V^2*f at most 99.5 % of the cap wins.
 """
 
 import argparse
@@ -261,18 +267,122 @@ def table_row(name, clusters, values, best):
     return [f"{v:g}" if isinstance(v, float) else str(v) for v in row]
 
 
+# ----------------------------------------------------------------------------
+# Reference plant draws
+# ----------------------------------------------------------------------------
+# Draw table of the testbench, F_LO, the power unit at GAIN 0x4000 and the
+# share of the cap that the optimum may use
+DRAW_TOP_ENTRY = 25
+DRAW_F_LO = 128
+DRAW_GAIN = 0x4000
+DRAW_CAP_SHARE = 0.995
+
+
+def draw_entry(i):
+    return 40 + 7 * min(i, DRAW_TOP_ENTRY), 128 + 5 * min(i, DRAW_TOP_ENTRY)
+
+
+def draw_unit_w(values):
+    return values["sense_v_full"] / 4095.0 * values["sense_i_full"] / 4095.0 * 2.0 ** 24 / DRAW_GAIN
+
+
+def draw_volts(values, code):
+    step = ((values["vmap_high_v"] - values["vmap_low_v"])
+            / (values["vmap_high_code"] - values["vmap_low_code"]))
+    return values["vmap_low_v"] + step * (code - values["vmap_low_code"])
+
+
+# Power at an entry is uncore + V^2/100 * sum(C * f), with C in whole nF, so
+# the cap is a whole budget of C*f and a knapsack over it is exact
+def draw_optimum(clusters, values):
+    ceff = [cl["ceff"] for cl in clusters]
+    if any(c != int(c) for c in ceff):
+        sys.exit("reference plant draws need whole nF")
+    ceff = [int(c) for c in ceff]
+    cap_w = values["cap_units"] * draw_unit_w(values) * DRAW_CAP_SHARE
+    best = None
+    for entry in range(DRAW_TOP_ENTRY + 1):
+        vcode, top = draw_entry(entry)
+        v = draw_volts(values, vcode)
+        budget = int(np.floor((cap_w - values["uncore_w"]) * 100.0 / (v * v) + 1e-9))
+        if budget < DRAW_F_LO * sum(ceff):
+            continue
+        codes = np.arange(DRAW_F_LO, top + 1)
+        # value[k]: best throughput with sum of C*f at most k; choice per cluster
+        value = np.zeros(budget + 1)
+        choices = []
+        for c, cl in enumerate(clusters):
+            gains = np.minimum(codes / 100.0 * cl["opc"], cl["mem"])
+            after = np.full(budget + 1, -np.inf)
+            pick = np.zeros(budget + 1, dtype=int)
+            for f, gain in zip(codes, gains):
+                used = ceff[c] * int(f)
+                if used > budget:
+                    break
+                trial = np.full(budget + 1, -np.inf)
+                trial[used:] = value[:budget + 1 - used] + gain
+                better = trial > after
+                after[better] = trial[better]
+                pick[better] = f
+            choices.append(pick)
+            value = after
+        k = int(np.argmax(value))
+        if best is None or value[k] > best[0] + 1e-9:
+            fcodes = [0] * len(clusters)
+            for c in reversed(range(len(clusters))):
+                fcodes[c] = int(choices[c][k])
+                k -= ceff[c] * fcodes[c]
+            power = values["uncore_w"] + v * v / 100.0 * sum(
+                ceff[c] * fcodes[c] for c in range(len(clusters)))
+            best = (float(value.max()), entry, v, power, fcodes)
+    return best
+
+
+def draw_columns():
+    columns = ["scenario", "cap_units", "unit_w", "uncore_w", "vmap_low_code", "vmap_low_v",
+               "vmap_high_code", "vmap_high_v"]
+    for key in ("ceff", "opc", "mem"):
+        columns += [f"{key}{c}" for c in range(NUM_CLUSTERS)]
+    columns += ["opt_tput", "opt_entry", "opt_volts", "opt_power_w"]
+    columns += [f"opt_fcode{c}" for c in range(NUM_CLUSTERS)]
+    return columns
+
+
+def draw_row(name, clusters, values, best):
+    value, entry, volts, power, fcodes = best
+    row = [name, values["cap_units"], draw_unit_w(values), values["uncore_w"],
+           values["vmap_low_code"], values["vmap_low_v"], values["vmap_high_code"],
+           values["vmap_high_v"]]
+    for key in ("ceff", "opc", "mem"):
+        row += [cl[key] for cl in clusters]
+    row += [round(value, 3), entry, round(volts, 5), round(power, 3)] + fcodes
+    return [f"{v:.10g}" if isinstance(v, float) else str(v) for v in row]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", default=str(Path(__file__).resolve().parent))
     parser.add_argument("--out", default=None)
+    parser.add_argument("--draw-out", default=None)
     args = parser.parse_args()
 
     cases = Path(args.cases)
     out = Path(args.out) if args.out else cases / "climb_optimum.tsv"
+    draw_out = Path(args.draw_out) if args.draw_out else cases / "climb_draw_optimum.tsv"
     lines = ["# Generated by climb_optimum.py from the steady climb_*.scn scenarios; "
              "do not edit", "\t".join(table_columns())]
+    draw_lines = ["# Generated by climb_optimum.py from the climb_draw_*.scn scenarios; "
+                  "do not edit", "\t".join(draw_columns())]
     for path in sorted(cases.glob("climb_*.scn")):
         name, clusters, values, phases = read_scenario(path)
+        if "cap_units" in values:
+            best = draw_optimum(clusters, values)
+            if best is None:
+                sys.exit(f"{path}: no entry fits cap_units = {values['cap_units']}")
+            draw_lines.append("\t".join(draw_row(name, clusters, values, best)))
+            print(f"{name}: {best[0]:.1f} ops/ns at entry {best[1]}, {best[3]:.1f} W, "
+                  f"codes {' '.join(str(f) for f in best[4])}")
+            continue
         if phases or "cap_w" not in values or values.get("optimum", 1.0) == 0.0:
             continue
         values.setdefault("mid_w", NO_WINDOW_LIMIT_W)
@@ -287,6 +397,7 @@ def main():
         print(f"{name}: {best[0]:.1f} ops/ns at {best[2]:.1f} W, {best[5]:.1f} A, "
               f"multiplier {best[4]:.2f}, {best[3]:.4f} V, codes {' '.join(f'{f / FCODE_STEP_GHZ:.1f}' for f in best[1])}")
     out.write_text("\n".join(lines) + "\n")
+    draw_out.write_text("\n".join(draw_lines) + "\n")
     return 0
 
 
