@@ -256,6 +256,29 @@ requirements' figures.
 Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
+- The filed reference plant's draws (`climb_draw_*` in
+  `dv/regress_climb.list`) miss the throughput target in 9 of 29 rows, each
+  marked xfail: `memory` (96.09 % at epoch 60, 93.53 % lowest after it),
+  `memory_effic` (9.87 % energy saving against 15 %), `compute_from_effic`,
+  `hetero_from_effic`, `memory_from_effic`, `compute_from_thermal`,
+  `hetero_from_thermal`, `compute_cap_raise` and `random12` (95.62 % lowest
+  after epoch 60). The climber's resting point with the best clusters at a
+  high entry top and the others at F_LO is not mended. The compute and
+  heterogeneous draws pass on this plant, so the plant may differ from the
+  one on which those draws were reported below 97 %.
+- The existing climber target rows measure one pair at epoch 60, not every
+  pair after it as section 14.12 now states the target.
+- The sequencer's event slots drop an event raised while the slot still
+  holds one not yet presented, without a LOG_DROP count (specification,
+  section 10.8).
+- The sequencer still takes a `reg_ack` in a command's own pin cycle and a
+  `freq_ack` in a request's first cycle as the answer, a cluster that stays
+  below code 128 after an enable never gets a known VCO code, and a lowering
+  can reach the pin with the old guard after an LL_GUARD_C commit. Mends
+  exist but are not in this tree, because they were not simulated.
+- The limiter's window and current filter now keep 8 fraction bits. This
+  tree was not synthesized or laid out, so the layout, synthesis and
+  gate-level figures above are of the previous tree.
 - `climb_r17_inside_entry` fails on λ's spread only (it passed before the
   rules of R21 to R28): no rail command in the last 15 pairs and 99.43 %, but
   λ ramps from 0 to 142 in the last 15 pairs against a band of 62. A trace of
