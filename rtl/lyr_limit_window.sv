@@ -39,9 +39,7 @@ module lyr_limit_window
   localparam int unsigned ROUND_SHIFT  = ALPHA_W;
   localparam int unsigned MPROD_W      = DIFF_W + ALPHA_W;
   localparam int unsigned RPROD_W      = MPROD_W - ROUND_SHIFT;
-  localparam int unsigned DIGIT_W      = 4;
-  localparam int unsigned NUM_PARTS    = ALPHA_W / DIGIT_W;
-  localparam int unsigned PART_W       = DIFF_W + DIGIT_W;
+  localparam int unsigned NUM_ROWS     = ALPHA_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -245,21 +243,59 @@ module lyr_limit_window
   // --------------------------------------------------------------------------
   // Product with alpha
   // --------------------------------------------------------------------------
-  // A wide product misses the cycle at the slow corner, so alpha is split into
-  // 4-bit digits and the partial products are added in the rounding stage.
-  // They are loaded before each use and carry no reset, which keeps the reset
-  // out of the multiplier cone.
-  logic                                  en_mul;
-  logic [     NUM_PARTS-1:0][PART_W-1:0] part_q;
-  logic                                  product_neg_q;
+  // A carry network over the whole product misses the cycle at the slow
+  // corner, so the product stage reduces the rows of alpha to a sum and a
+  // carry word in full adders and the rounding stage adds the two. Both
+  // words are loaded before each use and carry no reset, which keeps the
+  // reset out of the multiplier cone. Bit 0 of the carry word is always 0.
+  typedef logic [MPROD_W-1:0] prod_t;
+
+  function automatic prod_t [1:0] reduce_rows(input prod_t [NUM_ROWS-1:0] rows);
+    prod_t [NUM_ROWS-1:0] now;
+    prod_t [NUM_ROWS-1:0] next;
+    int unsigned          count;
+    int unsigned          kept;
+    now   = rows;
+    count = NUM_ROWS;
+    while (count > 2) begin
+      next = '0;
+      kept = 0;
+      for (int unsigned i = 0; i + 2 < count; i += 3) begin
+        next[kept]     = now[i] ^ now[i+1] ^ now[i+2];
+        next[kept+1]   = ((now[i] & now[i+1]) | (now[i] & now[i+2]) | (now[i+1] & now[i+2])) << 1;
+        kept += 2;
+      end
+      for (int unsigned i = count - count % 3; i < count; i++) begin
+        next[kept] = now[i];
+        kept += 1;
+      end
+      now   = next;
+      count = kept;
+    end
+    return {now[1], now[0]};
+  endfunction
+
+  logic                          en_mul;
+  prod_t [NUM_ROWS-1:0]          alpha_rows;
+  prod_t [1:0]                   reduced;
+  prod_t                         sum_q;
+  logic  [MPROD_W-1:1]           carry_q;
+  logic                          product_neg_q;
 
   assign en_mul = mul_slot && chan_due[mul_chan];
 
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ROWS; i++) begin
+      alpha_rows[i] = alpha_q[i] ? (MPROD_W'(diff_q) << i) : '0;
+    end
+  end
+
+  assign reduced = reduce_rows(alpha_rows);
+
   always_ff @(posedge clk) begin
     if (en_mul) begin
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        part_q[n] <= PART_W'(diff_q) * PART_W'(alpha_q[n*DIGIT_W+:DIGIT_W]);
-      end
+      sum_q         <= reduced[0];
+      carry_q       <= reduced[1][MPROD_W-1:1];
       product_neg_q <= diff_neg_q;
     end
   end
@@ -272,19 +308,13 @@ module lyr_limit_window
   // with a flag for any product bit below it, and the update adds the flag
   // as the carry in, so that the rounding increment needs no adder of its own.
   logic               en_round;
-  logic [MPROD_W-1:0] product_sum;
+  prod_t              product_sum;
   logic [RPROD_W-1:0] step_q;
   logic               step_inexact_q;
   logic               step_neg_q;
 
-  assign en_round = round_slot && chan_due[round_chan];
-
-  always_comb begin
-    product_sum = '0;
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      product_sum = product_sum + (MPROD_W'(part_q[n]) << (n * DIGIT_W));
-    end
-  end
+  assign en_round    = round_slot && chan_due[round_chan];
+  assign product_sum = sum_q + {carry_q, 1'b0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

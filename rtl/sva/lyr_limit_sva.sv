@@ -96,7 +96,7 @@ module lyr_limit_sva
   localparam int unsigned W_ACC          = NUM_WINDOWS * (PWR_W + 10) + (SAMPLE_W + 10)
                                            + NUM_WINDOWS + NUM_WINDOWS * PWR_W + SAMPLE_W;
   localparam int unsigned W_DIFF         = WVALUE_W + 1 + ALPHA_W;
-  localparam int unsigned W_MUL          = 4 * (WVALUE_W + 4) + 1;
+  localparam int unsigned W_MUL          = 2 * (WVALUE_W + ALPHA_W) - 1 + 1;
   localparam int unsigned W_ROUND        = WVALUE_W + 1 + 1;
   localparam int unsigned W_WINDOW       = WVALUE_W;
   localparam int unsigned W_IFILT        = IVALUE_W;
