@@ -64,14 +64,25 @@ def read_table(path, errors):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != len(TABLE_COLUMNS) or not re.fullmatch(r"-?\d+", fields[2].strip()):
+        count = re.fullmatch(r"(-?\d+)(?:\.\.(-?\d+))?", fields[2].strip()) if len(fields) > 2 else None
+        if len(fields) != len(TABLE_COLUMNS) or not count:
             fail(errors, f"{path}:{number}: unparsed table row: {line}")
             continue
         if not fields[3].strip():
             fail(errors, f"{path}:{number}: row without a cause")
             continue
-        rows.append((number, fields[0].strip(), fields[1].strip(), int(fields[2])))
+        low = int(count.group(1))
+        high = int(count.group(2)) if count.group(2) is not None else low
+        if high < low:
+            fail(errors, f"{path}:{number}: empty range {fields[2].strip()}")
+            continue
+        rows.append((number, fields[0].strip(), fields[1].strip(), low, high))
     return rows
+
+
+def span(bounds):
+    low, high = bounds
+    return str(low) if low == high else f"{low}..{high}"
 
 
 def main():
@@ -95,11 +106,13 @@ def main():
         if unit not in totals:
             fail(errors, f"{unit}: no census line in {args.census}")
 
+    # A row may give a range where synthesis merges a varying number of twins
     listed = {}
-    for number, unit, _register, difference in rows:
+    for number, unit, _register, low, high in rows:
         if unit not in totals:
             fail(errors, f"{args.table}:{number}: {unit} has no checker total")
-        listed[unit] = listed.get(unit, 0) + difference
+        sum_low, sum_high = listed.get(unit, (0, 0))
+        listed[unit] = (sum_low + low, sum_high + high)
 
     # Comparison per unit
     lines = [
@@ -109,15 +122,16 @@ def main():
     for unit, total in sorted(totals.items()):
         if unit not in flops:
             fail(errors, f"{unit}: no flop count in {args.summary}")
-            lines.append(f"{unit:<10} {total:>8} {'-':>8} {'-':>6} {listed.get(unit, 0):>6}  missing")
+            lines.append(f"{unit:<10} {total:>8} {'-':>8} {'-':>6} {span(listed.get(unit, (0, 0))):>6}  missing")
             continue
         difference = total - flops[unit]
-        explained = listed.get(unit, 0)
-        result = "ok" if difference == explained else "UNEXPLAINED"
-        if difference != explained:
+        low, high = listed.get(unit, (0, 0))
+        explained = low <= difference <= high
+        result = "ok" if explained else "UNEXPLAINED"
+        if not explained:
             fail(errors, f"{unit}: checker {total}, synthesis {flops[unit]}, "
-                         f"difference {difference} but {explained} listed")
-        lines.append(f"{unit:<10} {total:>8} {flops[unit]:>8} {difference:>6} {explained:>6}  {result}")
+                         f"difference {difference} but {span((low, high))} listed")
+        lines.append(f"{unit:<10} {total:>8} {flops[unit]:>8} {difference:>6} {span((low, high)):>6}  {result}")
 
     text = "\n".join(lines) + "\n"
     print(text, end="")
