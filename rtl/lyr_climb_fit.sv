@@ -156,7 +156,7 @@ module lyr_climb_fit
 
   // s·T as its one's complement and a carry, −P likewise
   assign band_wide  = wide_t'(band_q);
-  assign left_wide  = wide_t'(left_q) ^ {WIDE_W{left_neg_q}};
+  assign left_wide  = {{(WIDE_W - PROD_W) {left_neg_q}}, left_q};
   assign right_wide = ~wide_t'(product);
   assign low_carry  = 2'(((LOW_W + 2)'(band_wide[LOW_W-1:0]) +
                          (LOW_W + 2)'(left_wide[LOW_W-1:0]) +
@@ -172,12 +172,14 @@ module lyr_climb_fit
     end
   end
 
+  // The left term is stored already complemented, because a sign flop that
+  // fanned out to every bit in front of the adders missed the margin
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       left_q     <= '0;
       left_neg_q <= 1'b0;
     end else if (en_left) begin
-      left_q     <= product;
+      left_q     <= product ^ {PROD_W{seen_neg}};
       left_neg_q <= seen_neg;
     end
   end
