@@ -1201,9 +1201,11 @@ A rail issues a command for its target D when no command is in flight, n is
   While a compute lowering waits for that, no clock channel starts an
   increase.
 
-An issue drives ``reg_cmd_valid`` with ``reg_vcode = D`` and ``reg_slew`` from
-RAIL_CFG, increments n, and starts a timeout of
-``16 × (TMO_BASE + |D − A| × TMO_CODE)`` cycles.
+An issue drives ``reg_cmd_valid`` for one cycle, the command cycle, with
+``reg_vcode = D`` and ``reg_slew`` from RAIL_CFG, and starts a timeout of
+``16 × (TMO_BASE + |D − A| × TMO_CODE)`` cycles. Every issue and retry
+increments n at the end of its command cycle, because the regulator cannot
+answer a command in that cycle.
 
 A ``reg_ack`` with n = 0 is unexpected: it is counted in REG_UNEXP, sets
 IRQ_STATUS.UNEXP_ACK and is otherwise ignored. Any other ``reg_ack``
@@ -1243,16 +1245,20 @@ channel's goal T (below), which the arbiter covers in the compute target, so
 that a grant whose effective code is one above it is not left waiting for a
 rail that never rises.
 
-The effective code of a request for q is:
+V is unknown after an enable. While V is unknown it can be pinned at a code
+p, which means that V = p or V >> k = p for some k in 1 to 3. The effective
+code of a request for q is:
 
 - ceil(V / 2\ :sup:`k`) when V is known and q = V >> k for the smallest such k
   in 0 to 3 (a hop),
 - q when V is known and no such k exists (a relock),
-- q when V is unknown and q ≥ 128, because no hop can then reach q,
-- q + 1 when V is unknown and q < 128.
+- q when V is unknown and q ≥ 128,
+- q when V is pinned at p and q is p + 1 with p ≥ 2 or p − 1 with p ≥ 3,
+- q + 1 when V is unknown otherwise.
 
-After the acknowledge of a relock, V becomes q and known. After any
-acknowledge of a request with q ≥ 128, V becomes q and known.
+No hop can reach q in the third and fourth case. At the acknowledge of a
+relock or of a request in the third or fourth case, V becomes q and known. At
+the acknowledge of a request in the last case, V becomes pinned at q.
 
 The table top is the ``fcode`` of the highest usable compute entry, or of
 compute entry 0 when no entry is usable (section 5.3). The goal T of a channel
@@ -1281,15 +1287,32 @@ table. Tables are written only while CTRL.EN is 0, but that includes a disable
 that is still settling at the safe point (section 10.5), so a write can meet
 clusters that are still moving.
 
+A commit takes effect after an epoch tick and can change LL_GUARD_C for the
+cycle in which a request or command decided in the tick reaches the pins. In
+the cycle of an epoch tick no increase is requested and no compute lowering
+is issued. From the next cycle the lookups use the new guard.
+
+A channel with no fault, an idle handshake and V pinned at F, outside the
+safe point, whose goal T equals F and is from 3 to 127, makes a dip: it
+requests T − 1 when an increase to T with effective code T would be allowed
+now, and then requests T as an increase. Both are relocks, so V is known two
+acknowledges after such a channel comes to rest at its goal. Goals of 1 and 2
+get no dip.
+
 The decrease that follows a hop is a relock, so repeated hops by 3 cannot
 loop when no shift fits the grant.
 
 A request uses the hop timeout (HOP_TMO cycles) when its effective code comes
 from a hop and the relock timeout (16 × RELOCK_TMO cycles) otherwise. At the
 acknowledge F takes Q, E takes Qe, ``freq_req`` falls in the next cycle, and
-the channel logs the transition. A ``freq_ack`` that rises while
-``freq_req`` is low is unexpected: it is counted in CLK_UNEXP and sets
-IRQ_STATUS.UNEXP_ACK.
+the channel logs the transition.
+
+The channel takes ``freq_ack`` as an acknowledge only after ``freq_ack`` has
+been low in a cycle with ``freq_req`` high, so never in the first cycle of a
+request, because the generator cannot answer in that cycle. A ``freq_ack``
+that rises while ``freq_req`` is low or in the first cycle with ``freq_req``
+high is unexpected: it is counted in CLK_UNEXP and sets IRQ_STATUS.UNEXP_ACK.
+The request stays up.
 
 When the timeout expires first, the cluster takes a clock fault: it keeps
 ``freq_req`` high with the same code, holds max(E, Qe), gets no new request,
