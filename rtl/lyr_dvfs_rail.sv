@@ -158,6 +158,8 @@ module lyr_dvfs_rail
   // --------------------------------------------------------------------------
   // Unanswered issues and drain timer
   // --------------------------------------------------------------------------
+  // An issue counts at the end of its cycle on the pins, so an acknowledge in
+  // that cycle cannot answer it. Only a retry's pin cycle can meet an answer.
   // The drain timer counts prescaler ticks from DRAIN + 1, so it never ends
   // before 16 x DRAIN cycles. It holds while a command is in flight, so after
   // an abandonment the rail still waits a full drain time for late answers
@@ -167,10 +169,8 @@ module lyr_dvfs_rail
       issued_q <= '0;
     end else if (init) begin
       issued_q <= '0;
-    end else if (issue || retry) begin
-      issued_q <= issued_q + 1'b1;
-    end else if (answer) begin
-      issued_q <= issued_q - 1'b1;
+    end else if (cmd_q || answer) begin
+      issued_q <= issued_q + ISSUE_CNT_W'(cmd_q) - ISSUE_CNT_W'(answer);
     end else if (!in_flight_q && (drain_q == '0)) begin
       issued_q <= '0;
     end
