@@ -13,6 +13,7 @@ module lyr_dvfs_clk
     input logic          issue_en,
     input logic          ack_en,
     input logic          raise_en,
+    input logic          dip_en,
     input fcode_t        fmax_floor,
     input fcode_t        top_fcode,
     input logic          fault_clear,
@@ -66,11 +67,13 @@ module lyr_dvfs_clk
   fcode_t e_q;
   fcode_t vco_q;
   logic   vco_known_q;
+  logic   pinned_q;
   logic   fault_q;
   logic   clear_armed_q;
   logic   relock_pending_q;
   logic   bridge_q;
   logic   ack_prev_q;
+  logic   ack_armed_q;
   timer_t timer_q;
 
   // --------------------------------------------------------------------------
@@ -116,6 +119,9 @@ module lyr_dvfs_clk
   logic   [MAX_HOP_SHIFT:0] below_match;
   logic   [MAX_HOP_SHIFT:0] grant_pick;
   logic   [MAX_HOP_SHIFT:0] below_pick;
+  logic                     pin_down_ok;
+  logic                     grant_pinned;
+  logic                     below_pinned;
   logic                     grant_above_top;
   logic                     grant_fits;
   logic                     below_fits;
@@ -124,6 +130,11 @@ module lyr_dvfs_clk
   assign grant_wide  = {1'b0, grant};
   assign floor_next  = {1'b0, fmax_floor} + wide_t'(1);
   assign f_next      = {1'b0, f_q} + wide_t'(1);
+
+  // From a VCO code pinned at F no hop reaches F - 1
+  assign pin_down_ok  = pinned_q && (f_q >= fcode_t'(3));
+  assign grant_pinned = pin_down_ok && (grant == f_q - fcode_t'(1));
+  assign below_pinned = pin_down_ok && (grant == f_q);
 
   always_comb begin
     for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
@@ -140,7 +151,7 @@ module lyr_dvfs_clk
     if (grant_match != '0) begin
       grant_above_top = |(grant_pick & ceil_above_top);
       grant_fits      = |(grant_pick & ceil_fits_floor);
-    end else if (vco_known_q || grant[FCODE_W-1]) begin
+    end else if (vco_known_q || grant[FCODE_W-1] || grant_pinned) begin
       grant_above_top = grant > top_fcode;
       grant_fits      = grant <= fmax_floor;
     end else begin
@@ -151,7 +162,7 @@ module lyr_dvfs_clk
     // Unknown VCO: a code below 128 counts one higher, so G - 1 counts as G
     if (below_match != '0) begin
       below_fits = |(below_pick & ceil_fits_floor);
-    end else if (vco_known_q || (grant_wide > HOP_LIMIT)) begin
+    end else if (vco_known_q || (grant_wide > HOP_LIMIT) || below_pinned) begin
       below_fits = grant_wide <= floor_next;
     end else begin
       below_fits = grant <= fmax_floor;
@@ -170,10 +181,11 @@ module lyr_dvfs_clk
       below_eff = below_eff | (below_pick[k] ? vco_ceil[k] : '0);
     end
     if (grant_match == '0) begin
-      grant_eff = (vco_known_q || grant[FCODE_W-1]) ? grant : grant + fcode_t'(1);
+      grant_eff = (vco_known_q || grant[FCODE_W-1] || grant_pinned) ? grant :
+                                                                      grant + fcode_t'(1);
     end
     if (below_match == '0) begin
-      below_eff = (vco_known_q || (grant_wide > HOP_LIMIT)) ? grant_below : grant;
+      below_eff = (vco_known_q || (grant_wide > HOP_LIMIT) || below_pinned) ? grant_below : grant;
     end
   end
 
@@ -184,11 +196,13 @@ module lyr_dvfs_clk
   fcode_t goal;
   fcode_t goal_eff;
   logic   goal_hop;
+  logic   goal_pinned;
 
   assign step_down = (grant != '0) && grant_above_top;
   assign goal      = step_down ? grant_below : grant;
   assign goal_eff  = step_down ? below_eff : grant_eff;
   assign goal_hop  = step_down ? (below_match != '0) : (grant_match != '0);
+  assign goal_pinned = step_down ? below_pinned : grant_pinned;
 
   // --------------------------------------------------------------------------
   // Divider hop for a cut
@@ -225,6 +239,8 @@ module lyr_dvfs_clk
   logic   halve_fits;
   logic   use_hop;
   logic   raise_fits;
+  logic   dip_want;
+  logic   dip;
   logic   issue;
   fcode_t issue_code;
   fcode_t issue_eff;
@@ -238,7 +254,14 @@ module lyr_dvfs_clk
   assign halve_fits = step_down ? (grant_wide <= vco_floor_next[1]) : (grant <= vco_floor[1]);
   assign use_hop = vco_known_q && !relock_pending_q && (cut.hop_ok || (cut.urgent && halve_fits));
   assign raise_fits = raise_en && !droop_active && (step_down ? below_fits : grant_fits);
-  assign issue = issue_en && idle && (lower || (raise && raise_fits));
+
+  // A pinned channel at rest at its goal steps one code down and back, which
+  // are both relocks, so that its VCO code becomes known. It goes only when
+  // the return would be allowed now.
+  assign dip_want = dip_en && pinned_q && (f_q >= fcode_t'(3)) && !lower && !raise;
+  assign dip = dip_want && raise_en && !droop_active && (f_q <= fmax_floor);
+
+  assign issue = issue_en && idle && (lower || (raise && raise_fits) || dip);
 
   always_comb begin
     if (lower && use_hop) begin
@@ -247,11 +270,17 @@ module lyr_dvfs_clk
       issue_hop_tmo = 1'b1;
       issue_set_vco = 1'b0;
       issue_bridge  = 1'b0;
+    end else if (dip_want) begin
+      issue_code    = f_q - fcode_t'(1);
+      issue_eff     = f_q - fcode_t'(1);
+      issue_hop_tmo = 1'b0;
+      issue_set_vco = 1'b1;
+      issue_bridge  = 1'b0;
     end else begin
       issue_code    = goal;
       issue_eff     = goal_eff;
       issue_hop_tmo = goal_hop;
-      issue_set_vco = (vco_known_q && !goal_hop) || goal[FCODE_W-1];
+      issue_set_vco = (vco_known_q && !goal_hop) || goal[FCODE_W-1] || goal_pinned;
       issue_bridge  = lower && cut.urgent;
     end
   end
@@ -267,9 +296,18 @@ module lyr_dvfs_clk
   logic init_load;
 
   assign init_load  = init && !req_q && !fault_q;
-  assign take_ack   = req_q && freq_ack;
+  assign take_ack   = req_q && ack_armed_q && freq_ack;
   assign expire     = req_q && !freq_ack && !fault_q && (timer_q == '0);
-  assign unexpected = ack_en && freq_ack && !ack_prev_q && !req_q;
+  assign unexpected = ack_en && freq_ack && !ack_prev_q && !(req_q && ack_armed_q);
+
+  // An acknowledge counts only once freq_ack has been low during the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_armed_q <= 1'b0;
+    end else begin
+      ack_armed_q <= req_q && (ack_armed_q || !freq_ack);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Handshake registers
@@ -301,9 +339,11 @@ module lyr_dvfs_clk
       e_q         <= SAFE_FCODE_RESET;
       vco_q       <= '0;
       vco_known_q <= 1'b0;
+      pinned_q    <= 1'b0;
     end else if (take_ack) begin
-      f_q <= code_q;
-      e_q <= qe_q;
+      f_q      <= code_q;
+      e_q      <= qe_q;
+      pinned_q <= !set_vco_q && !vco_known_q;
       if (set_vco_q) begin
         vco_q       <= code_q;
         vco_known_q <= 1'b1;
@@ -312,6 +352,7 @@ module lyr_dvfs_clk
       f_q         <= top_fcode;
       e_q         <= top_fcode;
       vco_known_q <= 1'b0;
+      pinned_q    <= 1'b0;
     end
   end
 
@@ -344,7 +385,7 @@ module lyr_dvfs_clk
   // the table checks of an increase off the timer's enable.
   logic timer_load;
 
-  assign timer_load = issue_en && idle && (lower || raise);
+  assign timer_load = issue_en && idle && (lower || raise || dip_want);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
