@@ -189,7 +189,9 @@ module lyr_dvfs
     end
   end
 
-  assign lower_ok[RAIL_COMPUTE] = fmax_target_current && (&held_fits);
+  // A commit after an epoch tick can raise the guard for the cycle in which a
+  // command decided in the tick reaches the pins, so the tick decides none.
+  assign lower_ok[RAIL_COMPUTE] = fmax_target_current && (&held_fits) && !tick.epoch_tick;
   assign lower_ok[RAIL_UNCORE]  = 1'b1;
 
   // --------------------------------------------------------------------------
@@ -233,10 +235,11 @@ module lyr_dvfs
   // Clock channels
   // --------------------------------------------------------------------------
   // Increases wait for a current table value at the compute floor and for
-  // any compute lowering that is ready to go or waiting for the clusters.
+  // any compute lowering that is ready to go or waiting for the clusters,
+  // and none is decided in an epoch tick.
   logic raise_en;
 
-  assign raise_en = fmax_floor_current && !lower_pending[RAIL_COMPUTE];
+  assign raise_en = fmax_floor_current && !lower_pending[RAIL_COMPUTE] && !tick.epoch_tick;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_clk
     fcode_t channel_grant;
@@ -259,6 +262,7 @@ module lyr_dvfs
         .issue_en     (issue_en),
         .ack_en       (ack_en),
         .raise_en     (raise_en),
+        .dip_en       (!safe_select[c]),
         .fmax_floor   (fmax_floor),
         .top_fcode    (top_fcode),
         .fault_clear  (cfg.fault_clear),
@@ -469,7 +473,7 @@ module lyr_dvfs
 
   // Inputs not used by the sequencer, and request codes for the bound checker
   logic unused_inputs;
-  assign unused_inputs = ^{tick.us_tick, tick.epoch_tick, tick.pair_phase, tick.timestamp,
+  assign unused_inputs = ^{tick.us_tick, tick.pair_phase, tick.timestamp,
                            cfg.arb_cfg, cfg.safe.safe_vcode, req_eff};
 
 endmodule
