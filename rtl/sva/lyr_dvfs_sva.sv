@@ -81,6 +81,17 @@ module lyr_dvfs_sva
   // --------------------------------------------------------------------------
   // Clock handshakes
   // --------------------------------------------------------------------------
+  // An acknowledge counts once freq_ack has been low during the request
+  logic [NUM_CLUSTERS-1:0] ack_armed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_armed_q <= '0;
+    end else begin
+      ack_armed_q <= freq_req & (ack_armed_q | ~freq_ack);
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     a_code_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,10 +132,15 @@ module lyr_dvfs_sva
 
     a_ack_completes :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (freq_req[c] && freq_ack[c]) |=> (!freq_req[c] && (fcode_ack[c] == $past(
+      rst_n && (freq_req[c] && freq_ack[c] && ack_armed_q[c]) |=> (!freq_req[c] && (fcode_ack[c] == $past(
         freq_code[c]
     ))))
     else $error("cluster %0d: acknowledge of %0d not taken", c, $sampled($past(freq_code[c])));
+
+    a_first_cycle_ack_ignored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && $rose(freq_req[c]) && freq_ack[c] |=> freq_req[c] && $stable(fcode_ack[c]))
+    else $error("cluster %0d: acknowledge taken in the first cycle of a request", c);
 
     // Only a faulted channel's own transfer completes during the quiet period
     a_quiet_codes_hold :
@@ -244,6 +260,14 @@ module lyr_dvfs_sva
     a_quiet_no_command :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && quiet |=> !reg_cmd_valid[r])
     else $error("rail %0d: command issued during the quiet period", r);
+
+    // A fresh command has nothing else outstanding, so an acknowledge in its
+    // own cycle is no answer
+    a_cmd_cycle_ack_ignored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && reg_cmd_valid[r] && !$past(rail_busy[r]) && reg_ack[r] && !quiet && !init
+        |=> rail_busy[r] && $stable(vcode_ack[r]))
+    else $error("rail %0d: acknowledge taken in the command's own cycle", r);
 
     c_retry :
     cover property (@(posedge clk) disable iff (!rst_n) past_valid && reg_cmd_valid[r] && $past(
