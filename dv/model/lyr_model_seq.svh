@@ -277,6 +277,7 @@ class seq_model;
   int              effective        [8];
   int              vco              [8];
   bit              vco_known        [8];
+  bit              vco_pinned       [8];
   bit              requesting       [8];
   int              request_code     [8];
   int              request_eff      [8];
@@ -286,6 +287,8 @@ class seq_model;
   bit              after_hop        [8];
   bit              after_hop_loose  [8];
   longint          request_cycle    [8];
+  bit              ack_open         [8];
+  bit              ack_now          [8];
   bit              fault            [8];
   bit              fault_unsure     [8];
   bit              clear_armed      [8];
@@ -332,7 +335,10 @@ class seq_model;
       effective[c]       = 'h10;
       vco[c]             = 0;
       vco_known[c]       = 0;
+      vco_pinned[c]      = 0;
       requesting[c]      = 0;
+      ack_open[c]        = 0;
+      ack_now[c]         = 0;
       hop_request[c]     = 0;
       hop_chosen[c]      = 0;
       after_hop[c]       = 0;
@@ -384,6 +390,7 @@ class seq_model;
         effective[c]       = top;
         vco[c]             = 0;
         vco_known[c]       = 0;
+        vco_pinned[c]      = 0;
         requesting[c]      = 0;
         hop_request[c]     = 0;
         hop_chosen[c]      = 0;
@@ -419,13 +426,37 @@ class seq_model;
       if (k >= 0) return (vco[c] + (1 << k) - 1) >> k;
       return code;
     end
-    return (code >= 128) ? code : code + 1;
+    if (code >= 128 || pinned_neighbour(c, code)) return code;
+    return code + 1;
+  endfunction
+
+  // A code next to a pinned VCO code, which no divider hop can reach
+  function bit pinned_neighbour(int c, int code);
+    return vco_pinned[c] && ((code == vco[c] + 1 && vco[c] >= 2) ||
+                             (code == vco[c] - 1 && vco[c] >= 3));
+  endfunction
+
+  // A channel resting at its goal with the VCO code pinned there dips one
+  // code and comes back, so that the code becomes known
+  function bit will_dip(int c, int target);
+    return !vco_known[c] && vco_pinned[c] && vco[c] == freq_acked[c] && target == freq_acked[c] &&
+           target >= 3 && target <= 127 && !safe_now;
   endfunction
 
   // Goal of a channel for a grant: one code lower when the grant itself would
   // run above the table top
   function int goal(int c, int grant);
     return (grant != 0 && effective_code(c, grant) > cfg.table_top()) ? grant - 1 : grant;
+  endfunction
+
+  // Code a channel rests at: its goal, or its present code when the rail does
+  // not carry the increase to the goal (no usable entry, for example)
+  function int rest_code(int c, int grant);
+    int target = goal(c, grant);
+    if (target > freq_acked[c] && effective_code(c, target) > cfg.allowed_fcode(acked[0])) begin
+      return freq_acked[c];
+    end
+    return target;
   endfunction
 
   // Effective code of a request for the goal, which the compute target covers
@@ -441,6 +472,7 @@ class seq_model;
   // Code requested for a grant, or -1 when the grant asks for no request
   function int expected_request(int c, int grant, bit urgent, bit hop_ok);
     int target = goal(c, grant);
+    if (will_dip(c, target)) return target - 1;
     if (target == freq_acked[c]) return -1;
     if (target > freq_acked[c] || !will_hop(c, target, urgent, hop_ok)) return target;
     for (int k = 1; k <= 3; k++) begin
@@ -616,6 +648,7 @@ class seq_model;
       end
     end
     requesting[c]    = 1;
+    ack_open[c]      = !ack_now[c];
     request_code[c]  = code;
     request_eff[c]   = eff;
     hop_request[c]   = vco_known[c] && hop_shift(vco[c], code) >= 0;
@@ -624,13 +657,18 @@ class seq_model;
     history.push_back('{kind: SEQ_CLK_REQ, cycle: cycle, index: c, code: code});
   endfunction
 
+  // An acknowledge counts only after freq_ack was low during the request
   function void on_freq_ack(int c, longint cycle);
-    if (!requesting[c]) return;
+    if (!requesting[c] || !ack_open[c]) return;
     freq_acked[c] = request_code[c];
     effective[c]  = request_eff[c];
-    if ((vco_known[c] && !hop_request[c]) || request_code[c] >= 128) begin
-      vco[c]       = request_code[c];
-      vco_known[c] = 1;
+    if (vco_known[c] ? !hop_request[c] : request_eff[c] == request_code[c]) begin
+      vco[c]        = request_code[c];
+      vco_known[c]  = 1;
+      vco_pinned[c] = 0;
+    end else if (!vco_known[c]) begin
+      vco[c]        = request_code[c];
+      vco_pinned[c] = 1;
     end
     // A hop that lands on its grant needs no relock, and whether a later
     // decrease still counts as following it is left open
@@ -662,6 +700,8 @@ class seq_model;
   // window leaves the fault unknown until the next FAULT_CLEAR
   function void on_clock_cycle(longint cycle, logic [7:0] req, logic [7:0] ack);
     for (int c = 0; c < 8; c++) begin
+      ack_now[c] = (ack[c] === 1'b1);
+      if (requesting[c] && !ack_now[c]) ack_open[c] = 1;
       if (ack[c] === 1'b1) last_freq_ack = cycle;
       if (requesting[c] && !fault[c] && cycle >= request_cycle[c] + fault_latest(c)) begin
         fault[c]        = 1;
@@ -697,14 +737,15 @@ class seq_model;
   // --------------------------------------------------------------------------
   function void check_settled(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != rest_code(c, expected.grant[c])))
+      begin
         fail($sformatf(
              "cluster %0d settled at %0d%s, grant %0d, goal %0d",
              c,
              freq_acked[c],
              requesting[c] ? " with a request open" : "",
              expected.grant[c],
-             goal(
+             rest_code(
                  c, expected.grant[c]
              )
              ));
@@ -726,7 +767,8 @@ class seq_model;
   // Every cluster and rail at its expected code with nothing open
   function bit converged(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != rest_code(c, expected.grant[c])))
+      begin
         return 0;
       end
     end
