@@ -545,6 +545,7 @@ module tb;
   `include "tests_log_regs.svh"
   `include "tests_gls.svh"
   `include "tests_limit_faults.svh"
+  `include "tests_seq_ports.svh"
 
   initial begin
     bit found;
@@ -594,6 +595,9 @@ module tb;
     end
     if (!found) begin
       run_limit_faults_test(test_name, found);
+    end
+    if (!found) begin
+      run_seq_ports_test(test_name, found);
     end
     if (!found) begin
       error($sformatf("unknown test '%s'", test_name));

@@ -1,0 +1,541 @@
+// ============================================================================
+// tests_seq_ports.svh : sequencer acknowledge, VCO and guard tests at the ports
+// ============================================================================
+
+// ============================================================================
+// Settings
+// ============================================================================
+// Steep table from entry 2 on: rail 60 carries fcode 52, rail 76 carries 180
+// and rail 80 carries 212
+localparam int     PORT_STEEP_KNEE       = 2;
+localparam int     PORT_STEEP_VCODE_KNEE = 60;
+localparam int     PORT_STEEP_VCODE_STEP = 2;
+localparam int     PORT_STEEP_FCODE_KNEE = 52;
+localparam int     PORT_STEEP_FCODE_STEP = 16;
+localparam int     PORT_STEEP_SAFE_FCODE = 20;
+
+// Table topping out at fcode 100
+localparam int     PORT_TOP_FCODE_BASE   = 38;
+localparam int     PORT_TOP_FCODE_STEP   = 2;
+
+// Table with fcode 40 exactly on entry 4 (vcode 56)
+localparam int     PORT_ENTRY_VCODE_STEP = 4;
+localparam int     PORT_ENTRY_FCODE_BASE = 20;
+localparam int     PORT_ENTRY_FCODE_STEP = 5;
+
+localparam int     PORT_REG_SETTLE       = 300;
+localparam int     PORT_REG_PER_CODE     = 10;
+localparam int     PORT_SLOW_CLUSTER     = 3;
+localparam int     PORT_SLOW_LOCK        = 2900;
+localparam int     PORT_FAST_LOCK        = 300;
+localparam int     PORT_HOP_CLUSTER      = 0;
+localparam int     PORT_HOP_EXTRA        = 100;
+localparam int     PORT_GUARD_HIGH       = 12;
+localparam int     PORT_GUARD_FROM       = 190;
+localparam int     PORT_GUARD_TO         = 100;
+localparam longint PORT_QUIET_US         = 200;
+
+// ============================================================================
+// Stray acknowledges
+// ============================================================================
+// Armed by a test, each drives one acknowledge pulse in the first cycle in
+// which the watched command or request shows at the pins. Cycles are
+// cycle_count values read on the falling edge.
+bit     port_reg_stray_armed;
+int     port_reg_stray_code;
+longint port_reg_stray_cycle;
+bit     port_reg_stray_on;
+
+bit     port_clk_stray_armed;
+int     port_clk_stray_cluster;
+longint port_clk_stray_cycle;
+bit     port_clk_stray_on;
+logic   [NUM_CLUSTERS-1:0] port_req_last;
+
+initial begin
+  port_reg_stray_armed   = 1'b0;
+  port_reg_stray_code    = 0;
+  port_reg_stray_cycle   = -1;
+  port_reg_stray_on      = 1'b0;
+  port_clk_stray_armed   = 1'b0;
+  port_clk_stray_cluster = 0;
+  port_clk_stray_cycle   = -1;
+  port_clk_stray_on      = 1'b0;
+  port_req_last          = '0;
+end
+
+always @(negedge clk) begin
+  if (port_reg_stray_on) begin
+    reg_ack_inject[RAIL_COMPUTE] = 1'b0;
+    port_reg_stray_on            = 1'b0;
+  end
+  if (port_reg_stray_armed && reg_cmd_valid[RAIL_COMPUTE] === 1'b1 &&
+      int'(reg_vcode[RAIL_COMPUTE]) == port_reg_stray_code) begin
+    reg_ack_inject[RAIL_COMPUTE] = 1'b1;
+    port_reg_stray_on            = 1'b1;
+    port_reg_stray_armed         = 1'b0;
+    port_reg_stray_cycle         = cycle_count;
+  end
+
+  if (port_clk_stray_on) begin
+    freq_ack_inject[port_clk_stray_cluster] = 1'b0;
+    port_clk_stray_on                       = 1'b0;
+  end
+  if (port_clk_stray_armed && freq_req[port_clk_stray_cluster] === 1'b1 &&
+      !port_req_last[port_clk_stray_cluster]) begin
+    freq_ack_inject[port_clk_stray_cluster] = 1'b1;
+    port_clk_stray_on                       = 1'b1;
+    port_clk_stray_armed                    = 1'b0;
+    port_clk_stray_cycle                    = cycle_count;
+  end
+  port_req_last = freq_req;
+end
+
+// ============================================================================
+// Helpers
+// ============================================================================
+function automatic vf_table_t port_steep_table();
+  vf_table_t entries;
+  int        fcode;
+  entries[0] = '{vcode: 8'd44, fcode: 8'(PORT_STEEP_SAFE_FCODE)};
+  entries[1] = '{vcode: 8'd52, fcode: 8'd36};
+  for (int i = PORT_STEEP_KNEE; i < VF_ENTRIES; i++) begin
+    fcode            = PORT_STEEP_FCODE_KNEE + PORT_STEEP_FCODE_STEP * (i - PORT_STEEP_KNEE);
+    entries[i].vcode = VCODE_W'(PORT_STEEP_VCODE_KNEE + PORT_STEEP_VCODE_STEP * (i - PORT_STEEP_KNEE));
+    entries[i].fcode = FCODE_W'((fcode > 255) ? 255 : fcode);
+  end
+  return entries;
+endfunction
+
+function automatic vf_table_t port_top_100_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + SEQ_LOW_VCODE_STEP * i);
+    entries[i].fcode = FCODE_W'(PORT_TOP_FCODE_BASE + PORT_TOP_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
+function automatic vf_table_t port_entry_40_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + PORT_ENTRY_VCODE_STEP * i);
+    entries[i].fcode = FCODE_W'(PORT_ENTRY_FCODE_BASE + PORT_ENTRY_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
+// These tests run with guard 0, which leaves no margin for the load line, so
+// the plant's compute regulator is given none
+function automatic void port_no_load_line();
+  u_plant.u_reg_compute.load_line_ohm = 0.0;
+endfunction
+
+typedef int port_codes_t [NUM_CLUSTERS];
+
+function automatic port_codes_t port_codes(input int code);
+  port_codes_t codes;
+  foreach (codes[c]) codes[c] = code;
+  return codes;
+endfunction
+
+// Every cluster acknowledged at the code and known to the model at it
+task automatic port_expect_all_at(input string where, input int code, input bit vco_known);
+  int acks [NUM_CLUSTERS];
+  seq_read_codes(ADDR_FCODE_ACK0, acks);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (acks[c] != code) begin
+      error($sformatf("%s: FCODE_ACK of cluster %0d is %0d, expected %0d", where, c, acks[c],
+                      code));
+    end
+    if (vco_known && (!seq_ref.vco_known[c] || seq_ref.vco[c] != code)) begin
+      error($sformatf("%s: VCO code of cluster %0d not known at %0d", where, c, code));
+    end
+  end
+endtask
+
+// No request or command while nothing changes
+task automatic port_expect_at_rest(input string where);
+  int requests_seen [NUM_CLUSTERS];
+  int issues_seen   [NUM_RAILS];
+  foreach (requests_seen[c]) requests_seen[c] = seq_ref.count(SEQ_CLK_REQ, c);
+  foreach (issues_seen[r]) issues_seen[r] = seq_ref.count(SEQ_REG_ISSUE, r);
+  wait_us(PORT_QUIET_US);
+  foreach (requests_seen[c]) begin
+    if (seq_ref.count(SEQ_CLK_REQ, c) != requests_seen[c]) begin
+      error($sformatf("%s: cluster %0d requested %0d more times at rest", where, c,
+                      seq_ref.count(SEQ_CLK_REQ, c) - requests_seen[c]));
+    end
+  end
+  foreach (issues_seen[r]) begin
+    if (seq_ref.count(SEQ_REG_ISSUE, r) != issues_seen[r]) begin
+      error($sformatf("%s: rail %0d commanded again at rest", where, r));
+    end
+  end
+endtask
+
+task automatic port_expect_unexp(input string where, input addr_t addr, input int field,
+                                 input int expected);
+  int value;
+  seq_counter(addr, field, value);
+  if (value != expected) begin
+    error($sformatf("%s: unexpected acknowledge count %0d, expected %0d", where, value, expected));
+  end
+endtask
+
+task automatic port_expect_no_clock_fault(input string where);
+  bit faults [NUM_CLUSTERS];
+  seq_clock_faults(faults);
+  foreach (faults[c]) if (faults[c]) error($sformatf("%s: clock fault on cluster %0d", where, c));
+endtask
+
+task automatic port_expect_invariants(input string where);
+  if (u_plant.u_invariants.total_violations() != 0) error($sformatf("%s: invariant violated", where));
+endtask
+
+// ============================================================================
+// Stray acknowledge in the command or request cycle
+// ============================================================================
+// Clusters at 48 on a compute rail at 60 (table maximum 52). The raise for
+// FIXED 176 meets a regulator pulse in its own command cycle: the pulse is
+// unexpected and no cluster may rise before the regulator's real answer.
+task automatic test_port_stray_reg_ack_raise();
+  longint real_ack;
+  longint first_raise;
+  logic [31:0] rail;
+  int unexp_before;
+
+  set_max_cycles(6_000_000);
+  seq_prepare_tables(port_steep_table(), default_vf_table(), PORT_STEEP_SAFE_FCODE, 0);
+  port_no_load_line();
+  u_plant.u_reg_compute.settle_cycles   = PORT_REG_SETTLE;
+  u_plant.u_reg_compute.settle_per_code = PORT_REG_PER_CODE;
+  u_plant.u_reg_compute.settle_jitter   = 0;
+  seq_fixed_all(48);
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("at 48");
+  apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[7:0]) != 60) error($sformatf("compute rail at %0d, expected 60", rail[7:0]));
+  seq_counter(ADDR_REG_UNEXP, RAIL_COMPUTE, unexp_before);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_UNEXP_ACK);
+
+  port_reg_stray_code  = 76;
+  port_reg_stray_cycle = -1;
+  port_reg_stray_armed = 1'b1;
+  seq_write_fixed(port_codes(176));
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+
+  // Real answer and first raise request, both as seen on the falling edge
+  real_ack    = -1;
+  first_raise = -1;
+  fork
+    while (real_ack < 0 || first_raise < 0) begin
+      @(negedge clk);
+      if (real_ack < 0 && port_reg_stray_cycle >= 0 && plant_reg_ack[RAIL_COMPUTE] === 1'b1) begin
+        real_ack = cycle_count;
+      end
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (first_raise < 0 && freq_req[c] === 1'b1 && int'(freq_code[c]) > 48) begin
+          first_raise = cycle_count;
+        end
+      end
+    end
+    begin
+      while (port_reg_stray_cycle < 0) @(posedge clk);
+      wait_cycles(40);
+      port_expect_unexp("40 cycles after the stray pulse", ADDR_REG_UNEXP, RAIL_COMPUTE,
+                        unexp_before + 1);
+    end
+  join
+  if (port_reg_stray_cycle < 0) error("no raise to 76 reached the pins");
+  note($sformatf("stray pulse %0d, real answer %0d, first raise request %0d", port_reg_stray_cycle,
+                 real_ack, first_raise));
+  if (first_raise <= real_ack) begin
+    error($sformatf("cluster raised %0d cycles before the regulator answered the raise",
+                    real_ack - first_raise + 1));
+  end
+
+  seq_wait_settled();
+  seq_check_settled("at 176");
+  port_expect_unexp("after the raise", ADDR_REG_UNEXP, RAIL_COMPUTE, unexp_before + 1);
+  seq_expect_irq(IRQ_BIT_UNEXP_ACK, "UNEXP_ACK");
+  port_expect_no_clock_fault("after the raise");
+  port_expect_invariants("stray regulator pulse");
+endtask
+
+// Every cluster at 200 is lowered to 48. Cluster 3 relocks in 2,900 cycles
+// and the others in 300, and cluster 3 sees a pulse of freq_ack in the first
+// cycle of its request. The pulse is unexpected, the request stays up and
+// the rail is lowered only after the generator's real answer.
+task automatic test_port_stray_freq_ack_request();
+  int     c;
+  int     unexp_before;
+  longint real_ack;
+  longint first_lower;
+  int     codes [NUM_CLUSTERS];
+
+  set_max_cycles(6_000_000);
+  c = PORT_SLOW_CLUSTER;
+  port_no_load_line();
+  seq_prepare_tables(port_steep_table(), default_vf_table(), PORT_STEEP_SAFE_FCODE, 0);
+  seq_fixed_all(200);
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("at 200");
+  for (int n = 0; n < NUM_CLUSTERS; n++) seq_lock_cycles[n] = PORT_FAST_LOCK;
+  seq_lock_cycles[c] = PORT_SLOW_LOCK;
+  seq_counter(ADDR_CLK_UNEXP, 0, unexp_before);
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_UNEXP_ACK);
+
+  port_clk_stray_cluster = c;
+  port_clk_stray_cycle   = -1;
+  port_clk_stray_armed   = 1'b1;
+  seq_write_fixed(port_codes(48));
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+
+  real_ack    = -1;
+  first_lower = -1;
+  fork
+    while (real_ack < 0 || first_lower < 0) begin
+      @(negedge clk);
+      if (real_ack < 0 && port_clk_stray_cycle >= 0 && plant_freq_ack[c] === 1'b1) begin
+        real_ack = cycle_count;
+      end
+      if (first_lower < 0 && reg_cmd_valid[RAIL_COMPUTE] === 1'b1 &&
+          int'(reg_vcode[RAIL_COMPUTE]) < seq_ref.acked[RAIL_COMPUTE]) begin
+        first_lower = cycle_count;
+      end
+    end
+    begin
+      while (port_clk_stray_cycle < 0) @(posedge clk);
+      wait_cycles(40);
+      if (freq_req[c] !== 1'b1) begin
+        error($sformatf("request of cluster %0d fell after the stray pulse", c));
+      end
+      port_expect_unexp("40 cycles after the stray pulse", ADDR_CLK_UNEXP, 0, unexp_before + 1);
+      seq_read_codes(ADDR_FCODE_ACK0, codes);
+      if (codes[c] != 200) begin
+        error($sformatf("FCODE_ACK of cluster %0d took %0d before its answer", c, codes[c]));
+      end
+    end
+  join
+  note($sformatf("stray pulse %0d, real answer %0d, first lowering %0d", port_clk_stray_cycle,
+                 real_ack, first_lower));
+  if (first_lower <= real_ack) begin
+    error($sformatf("compute rail lowered %0d cycles before cluster %0d answered",
+                    real_ack - first_lower + 1, c));
+  end
+
+  seq_wait_settled();
+  seq_check_settled("at 48");
+  port_expect_unexp("after the lowering", ADDR_CLK_UNEXP, 0, unexp_before + 1);
+  seq_expect_irq(IRQ_BIT_UNEXP_ACK, "UNEXP_ACK");
+  port_expect_no_clock_fault("after the lowering");
+  port_expect_invariants("stray clock pulse");
+endtask
+
+// ============================================================================
+// VCO codes below 128
+// ============================================================================
+// A table topping out at 100 with FIXED 100: every cluster must reach 100
+// and stay there with its VCO code known
+task automatic port_settle_at_top_100();
+  seq_prepare_tables(port_top_100_table(), default_vf_table(), PORT_TOP_FCODE_BASE);
+  seq_clock_start(seq_cfg.table_top());
+  if (seq_cfg.table_top() != 100) error($sformatf("table top %0d, expected 100", seq_cfg.table_top()));
+  seq_fixed_all(100);
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("FIXED 100");
+  port_expect_all_at("FIXED 100", 100, 1'b1);
+endtask
+
+task automatic test_port_fixed_table_top_100();
+  logic [31:0] value;
+  set_max_cycles(6_000_000);
+  port_settle_at_top_100();
+  apb_read_ok(ADDR_FCODE_ACK0, value);
+  if (value != 32'h6464_6464) error($sformatf("FCODE_ACK0 0x%08h, expected 0x64646464", value));
+  port_expect_at_rest("FIXED 100");
+  port_expect_no_clock_fault("FIXED 100");
+  port_expect_invariants("table top 100");
+endtask
+
+// FIXED 40 on compute entry 4 (vcode 56, guard 0): the clusters settle at
+// 40 with known VCO codes and the compute target comes down to entry 4
+task automatic test_port_fixed_on_entry_40();
+  logic [31:0] rail;
+  set_max_cycles(6_000_000);
+  port_no_load_line();
+  seq_prepare_tables(port_entry_40_table(), default_vf_table(), PORT_ENTRY_FCODE_BASE, 0);
+  seq_clock_start(128);
+  if (seq_cfg.vf_fcode[RAIL_COMPUTE][4] != 40 || seq_cfg.vf_vcode[RAIL_COMPUTE][4] != 56) begin
+    error("compute entry 4 is not {56, 40}");
+  end
+  seq_fixed_all(40);
+  seq_enable();
+  seq_wait_settled();
+  seq_check_settled("FIXED 40");
+  port_expect_all_at("FIXED 40", 40, 1'b1);
+  apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[23:16]) != 56 || int'(rail[7:0]) != 56) begin
+    error($sformatf("compute target %0d and rail %0d, expected entry 4 at 56", rail[23:16],
+                    rail[7:0]));
+  end
+  port_expect_at_rest("FIXED 40");
+  port_expect_no_clock_fault("FIXED 40");
+  port_expect_invariants("entry 40");
+endtask
+
+// With every VCO known at 100, FIXED 50 is a hop by one. Cluster 0's hop
+// takes longer than HOP_TMO, so it must take a clock fault HOP_TMO + 1
+// cycles after its request; the late answer then completes the request.
+task automatic test_port_hop_below_128_timeout();
+  int     c;
+  int     hops_before [NUM_CLUSTERS];
+  longint request_cycle;
+  longint fault_cycle;
+
+  set_max_cycles(6_000_000);
+  c = PORT_HOP_CLUSTER;
+  port_settle_at_top_100();
+  for (int n = 0; n < NUM_CLUSTERS; n++) hops_before[n] = seq_hop_count[n];
+  seq_hop_cycles[c] = seq_cfg.hop_tmo + PORT_HOP_EXTRA;
+  apb_write_ok(ADDR_IRQ_STATUS, 32'h1 << IRQ_BIT_CLK_FAULT);
+
+  seq_write_fixed(port_codes(50));
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  request_cycle = -1;
+  fault_cycle   = -1;
+  while (fault_cycle < 0 && (request_cycle < 0 || cycle_count - request_cycle < 16 * seq_cfg.relock_tmo + 40)) begin
+    @(negedge clk);
+    if (request_cycle < 0 && freq_req[c] === 1'b1) request_cycle = cycle_count;
+    if (request_cycle >= 0 && u_dut.dvfs_bus.clk_fault[c] === 1'b1) fault_cycle = cycle_count;
+  end
+  if (fault_cycle < 0) begin
+    error($sformatf("no clock fault on the hop of cluster %0d to 50", c));
+  end else begin
+    note($sformatf("clock fault %0d cycles after the hop request", fault_cycle - request_cycle));
+    if (fault_cycle - request_cycle != longint'(seq_cfg.hop_tmo) + 1) begin
+      error($sformatf("hop of cluster %0d timed out after %0d cycles, expected %0d", c,
+                      fault_cycle - request_cycle, seq_cfg.hop_tmo + 1));
+    end
+  end
+  @(posedge clk);
+  seq_expect_irq(IRQ_BIT_CLK_FAULT, "CLK_FAULT");
+
+  // Late answer, then the fault is cleared
+  seq_wait_settled();
+  seq_fault_clear();
+  seq_hop_cycles[c] = 4;
+  seq_wait_settled();
+  seq_check_settled("FIXED 50");
+  for (int n = 0; n < NUM_CLUSTERS; n++) begin
+    if (seq_hop_count[n] != hops_before[n] + 1 || u_plant.vco_code[n] != 100) begin
+      error($sformatf("cluster %0d reached 50 with %0d hops and VCO %0d", n,
+                      seq_hop_count[n] - hops_before[n], u_plant.vco_code[n]));
+    end
+  end
+  port_expect_all_at("FIXED 50", 50, 1'b0);
+  port_expect_no_clock_fault("FIXED 50");
+  port_expect_invariants("hop below 128");
+endtask
+
+// ============================================================================
+// Guard commit against a waiting lowering
+// ============================================================================
+// Every cluster relocks from 190 to 100 with guard 0 and the rail at 166.
+// The relock answers are held back and released at an offset from the epoch
+// tick at which LL_GUARD_C = 12 is committed. A compute lowering on the pins
+// after that tick must fit the held codes with the new guard.
+task automatic port_guard_trial(input int offset);
+  longint tick;
+  longint period;
+  longint release_cycle;
+  int     bad;
+
+  // Rest at the high code with guard 0
+  seq_commit_guard(0);
+  seq_fixed_all(PORT_GUARD_FROM);
+  seq_wait_settled();
+  seq_check_settled($sformatf("offset %0d: at %0d", offset, PORT_GUARD_FROM));
+
+  // Relocks answered by the generators but held from the block
+  @(negedge clk);
+  freq_ack_block = '1;
+  @(posedge clk);
+  seq_fixed_all(PORT_GUARD_TO);
+  while (plant_freq_ack !== '1) @(negedge clk);
+
+  // Guard commit lands at the next tick
+  do @(negedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  tick = cycle_count;
+  do @(negedge clk); while (u_dut.tick_bus.epoch_tick !== 1'b1);
+  period = cycle_count - tick;
+  tick   = cycle_count;
+  @(posedge clk);
+  apb_write_ok(ADDR_RAIL_CFG, (32'(SEQ_SLEW) << 28) | (32'(SEQ_SLEW) << 24) |
+                              (32'(SEQ_UNCORE_SEL) << 16) | 32'(PORT_GUARD_HIGH));
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  release_cycle = tick + period + offset;
+  bad = 0;
+  while (cycle_count < tick + period + 200) begin
+    @(negedge clk);
+    if (cycle_count == release_cycle) freq_ack_block = '0;
+    if (cycle_count > tick + period && seq_cfg.ll_guard[RAIL_COMPUTE] != PORT_GUARD_HIGH) begin
+      if (u_dut.tick_bus.epoch_tick === 1'b1) error("epoch ticks closer than one period");
+      seq_cfg.ll_guard[RAIL_COMPUTE] = PORT_GUARD_HIGH;
+    end
+    if (cycle_count == tick + period && u_dut.tick_bus.epoch_tick !== 1'b1) begin
+      error($sformatf("offset %0d: no epoch tick where one was expected", offset));
+    end
+    if (reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
+      note($sformatf("offset %0d: compute command %0d at %0d from the guard tick", offset,
+                     reg_vcode[RAIL_COMPUTE], cycle_count - tick - period));
+    end
+    if (cycle_count > tick + period && reg_cmd_valid[RAIL_COMPUTE] === 1'b1 &&
+        seq_cfg.allowed_fcode(int'(reg_vcode[RAIL_COMPUTE])) < PORT_GUARD_TO) begin
+      bad++;
+      error($sformatf("offset %0d: compute lowered to %0d %0d cycles after the guard tick with every cluster at %0d",
+                      offset, reg_vcode[RAIL_COMPUTE], cycle_count - tick - period, PORT_GUARD_TO));
+    end
+  end
+  freq_ack_block = '0;
+  @(posedge clk);
+  seq_wait_settled();
+  seq_check_settled($sformatf("offset %0d: guard %0d", offset, PORT_GUARD_HIGH));
+  note($sformatf("offset %0d: %0d bad lowerings", offset, bad));
+endtask
+
+task automatic test_port_guard_commit_lowering();
+  int offsets [12];
+  set_max_cycles(16_000_000);
+  foreach (offsets[n]) offsets[n] = n - 10;
+  port_no_load_line();
+  seq_short_epochs();
+  seq_prepare(0);
+  seq_fixed_all(PORT_GUARD_FROM);
+  seq_enable();
+  seq_wait_settled();
+  foreach (offsets[n]) port_guard_trial(offsets[n]);
+  port_expect_no_clock_fault("after the guard trials");
+  port_expect_invariants("guard commit");
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+task automatic run_seq_ports_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "port_stray_reg_ack_raise":    test_port_stray_reg_ack_raise();
+    "port_stray_freq_ack_request": test_port_stray_freq_ack_request();
+    "port_fixed_table_top_100":    test_port_fixed_table_top_100();
+    "port_fixed_on_entry_40":      test_port_fixed_on_entry_40();
+    "port_hop_below_128_timeout":  test_port_hop_below_128_timeout();
+    "port_guard_commit_lowering":  test_port_guard_commit_lowering();
+    default:                       found = 1'b0;
+  endcase
+  if (found) seq_plant_errors();
+endtask
