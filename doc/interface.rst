@@ -1253,7 +1253,7 @@ code of a request for q is:
   in 0 to 3 (a hop),
 - q when V is known and no such k exists (a relock),
 - q when V is unknown and q ≥ 128,
-- q when V is pinned at p and q is p + 1 with p ≥ 2 or p − 1 with p ≥ 3,
+- q when V is pinned at p ≥ 3 and q = p − 1,
 - q + 1 when V is unknown otherwise.
 
 No hop can reach q in the third and fourth case. At the acknowledge of a
