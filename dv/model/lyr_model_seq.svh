@@ -430,10 +430,9 @@ class seq_model;
     return code + 1;
   endfunction
 
-  // A code next to a pinned VCO code, which no divider hop can reach
+  // One code below a pinned VCO code, which no divider hop can reach
   function bit pinned_neighbour(int c, int code);
-    return vco_pinned[c] && ((code == vco[c] + 1 && vco[c] >= 2) ||
-                             (code == vco[c] - 1 && vco[c] >= 3));
+    return vco_pinned[c] && vco[c] >= 3 && code == vco[c] - 1;
   endfunction
 
   // A channel resting at its goal with the VCO code pinned there dips one
@@ -447,16 +446,6 @@ class seq_model;
   // run above the table top
   function int goal(int c, int grant);
     return (grant != 0 && effective_code(c, grant) > cfg.table_top()) ? grant - 1 : grant;
-  endfunction
-
-  // Code a channel rests at: its goal, or its present code when the rail does
-  // not carry the increase to the goal (no usable entry, for example)
-  function int rest_code(int c, int grant);
-    int target = goal(c, grant);
-    if (target > freq_acked[c] && effective_code(c, target) > cfg.allowed_fcode(acked[0])) begin
-      return freq_acked[c];
-    end
-    return target;
   endfunction
 
   // Effective code of a request for the goal, which the compute target covers
@@ -737,15 +726,14 @@ class seq_model;
   // --------------------------------------------------------------------------
   function void check_settled(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != rest_code(c, expected.grant[c])))
-      begin
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
         fail($sformatf(
              "cluster %0d settled at %0d%s, grant %0d, goal %0d",
              c,
              freq_acked[c],
              requesting[c] ? " with a request open" : "",
              expected.grant[c],
-             rest_code(
+             goal(
                  c, expected.grant[c]
              )
              ));
@@ -767,8 +755,7 @@ class seq_model;
   // Every cluster and rail at its expected code with nothing open
   function bit converged(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != rest_code(c, expected.grant[c])))
-      begin
+      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
         return 0;
       end
     end

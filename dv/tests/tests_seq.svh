@@ -289,7 +289,7 @@ task automatic seq_check_settled(input string where, input bit safe_active = 1'b
   apb_read_ok(ADDR_FCODE_ACK0, acks[0]);
   apb_read_ok(ADDR_FCODE_ACK1, acks[1]);
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != seq_ref.rest_code(c, expected.grant[c]))
+    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != seq_ref.goal(c, expected.grant[c]))
     begin
       error($sformatf("%s: FCODE_ACK of cluster %0d is %0d, expected %0d", where, c,
                       acks[c / 4][8 * (c % 4) +: 8], expected.grant[c]));
@@ -1144,9 +1144,9 @@ endtask
 
 // A table topping out below 128 with FIXED at the top: with the VCO codes
 // unknown the grant would run one code above the table, so every cluster
-// first rests one code lower. Its VCO code is then pinned there, no hop can
-// reach the code above, and the cluster rises to the table top with a known
-// VCO code. FIXED at 255 clips to the same grant.
+// first rests one code lower, with its VCO code pinned there. A dip of one
+// code and back makes the code known, and the cluster then rises to the
+// table top. FIXED at 255 clips to the same grant.
 task automatic test_grant_at_table_top_below_128();
   int        top;
   int        grants        [NUM_CLUSTERS];
