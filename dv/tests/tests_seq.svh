@@ -1097,8 +1097,10 @@ endtask
 // ============================================================================
 // After an enable every VCO code is unknown, so a request below 128 counts
 // one code above itself. With FIXED exactly on an entry the rail target must
-// cover that code, or the raise waits for a rail that never rises. The
-// second entry is raised from the first, with the VCO codes still unknown.
+// cover that code, or the raise waits for a rail that never rises. At rest
+// the clusters dip one code and return, after which the VCO codes are known
+// and the target falls to the grant's own entry. The second entry is raised
+// from the first.
 task automatic test_grant_on_entry_unknown_vco();
   int          entries[2];
   int          grant;
@@ -1129,12 +1131,14 @@ task automatic test_grant_on_entry_unknown_vco();
     seq_wait_settled();
     seq_check_settled($sformatf("grant %0d", grant));
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (seq_ref.vco_known[c]) error($sformatf("cluster %0d VCO code known to the model", c));
+      if (!seq_ref.vco_known[c] || seq_ref.vco[c] != grant) begin
+        error($sformatf("cluster %0d VCO code not known at %0d", c, grant));
+      end
     end
     apb_read_ok(ADDR_RAIL_STATUS, rail);
-    if (int'(rail[23:16]) != seq_cfg.compute_code_for(grant + 1)) begin
-      error($sformatf("compute target %0d for grant %0d, the wanted code %0d needs %0d",
-                      rail[23:16], grant, grant + 1, seq_cfg.compute_code_for(grant + 1)));
+    if (int'(rail[23:16]) != seq_cfg.compute_code_for(grant)) begin
+      error($sformatf("compute target %0d for grant %0d, which needs %0d", rail[23:16], grant,
+                      seq_cfg.compute_code_for(grant)));
     end
   end
   seq_clock_faults(faults);

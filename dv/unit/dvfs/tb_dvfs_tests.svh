@@ -312,7 +312,9 @@ task automatic test_final_fault();
 endtask
 
 // A guard that leaves a table top below 128: with an unknown VCO code the
-// grant at the top would run one code above it, so the channel aims one lower
+// grant at the top would run one code above it, so the channel first rests
+// one lower. The dip from there makes the VCO code known, and the channel
+// then rises to the top.
 task automatic test_goal_below_top();
   int top;
   cfg.ll_guard[RAIL_COMPUTE] = 175;
@@ -323,8 +325,8 @@ task automatic test_goal_below_top();
   wait_settled(SETTLE_LIMIT);
   check_settled("at the top");
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (int'(dvfs_bus.fcode_ack[c]) != top - 1) begin
-      error($sformatf("cluster %0d at %0d, goal %0d", c, dvfs_bus.fcode_ack[c], top - 1));
+    if (int'(dvfs_bus.fcode_ack[c]) != top) begin
+      error($sformatf("cluster %0d at %0d, table top %0d", c, dvfs_bus.fcode_ack[c], top));
     end
   end
 endtask
