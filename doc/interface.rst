@@ -1295,9 +1295,10 @@ is issued. From the next cycle the lookups use the new guard.
 A channel with no fault, an idle handshake and V pinned at F, outside the
 safe point, whose goal T equals F and is from 3 to 127, makes a dip: it
 requests T − 1 when an increase to T with effective code T would be allowed
-now, and then requests T as an increase. Both are relocks, so V is known two
-acknowledges after such a channel comes to rest at its goal. Goals of 1 and 2
-get no dip.
+now, and then requests T as an increase. Both are relocks, so V is known at
+the second acknowledge. The held code F + 1 is covered by the compute target,
+so the dip can start once the compute rail has settled there, unless no
+compute entry is usable. Goals of 1 and 2 get no dip.
 
 The decrease that follows a hop is a relock, so repeated hops by 3 cannot
 loop when no shift fits the grant.
