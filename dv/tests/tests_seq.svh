@@ -1148,7 +1148,9 @@ endtask
 
 // A table topping out below 128 with FIXED at the top: with the VCO codes
 // unknown the grant would run one code above the table, so every cluster
-// settles one code lower and stays there. FIXED at 255 clips to the same grant.
+// first rests one code lower, with its VCO code pinned there. A dip of one
+// code and back makes the code known, and the cluster then rises to the
+// table top. FIXED at 255 clips to the same grant.
 task automatic test_grant_at_table_top_below_128();
   int        top;
   int        grants        [NUM_CLUSTERS];
@@ -1177,9 +1179,13 @@ task automatic test_grant_at_table_top_below_128();
         error($sformatf("FIXED %0d: grant of cluster %0d is %0d, table top %0d", settings[n], c,
                         grants[c], top));
       end
-      if (acks[c] != top - 1) begin
+      if (acks[c] != top) begin
         error($sformatf("FIXED %0d: cluster %0d at %0d, expected %0d", settings[n], c, acks[c],
-                        top - 1));
+                        top));
+      end
+      if (!seq_ref.vco_known[c] || seq_ref.vco[c] != top) begin
+        error($sformatf("FIXED %0d: VCO code of cluster %0d not known at %0d", settings[n], c,
+                        top));
       end
     end
 
