@@ -449,7 +449,7 @@ endtask
 // The relock answers are held back and released at an offset from the epoch
 // tick at which LL_GUARD_C = 12 is committed. A compute lowering on the pins
 // after that tick must fit the held codes with the new guard.
-task automatic port_guard_trial(input int offset);
+task automatic port_guard_trial(input int offset, output bit lowered_before);
   longint tick;
   longint period;
   longint release_cycle;
@@ -479,7 +479,8 @@ task automatic port_guard_trial(input int offset);
                               (32'(SEQ_UNCORE_SEL) << 16) | 32'(PORT_GUARD_HIGH));
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   release_cycle = tick + period + offset;
-  bad = 0;
+  bad            = 0;
+  lowered_before = 1'b0;
   while (cycle_count < tick + period + 200) begin
     @(negedge clk);
     if (cycle_count == release_cycle) freq_ack_block = '0;
@@ -489,6 +490,10 @@ task automatic port_guard_trial(input int offset);
     end
     if (cycle_count == tick + period && u_dut.tick_bus.epoch_tick !== 1'b1) begin
       error($sformatf("offset %0d: no epoch tick where one was expected", offset));
+    end
+    if (reg_cmd_valid[RAIL_COMPUTE] === 1'b1 && cycle_count <= tick + period &&
+        int'(reg_vcode[RAIL_COMPUTE]) < seq_ref.acked[RAIL_COMPUTE]) begin
+      lowered_before = 1'b1;
     end
     if (reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
       note($sformatf("offset %0d: compute command %0d at %0d from the guard tick", offset,
@@ -510,15 +515,27 @@ endtask
 
 task automatic test_port_guard_commit_lowering();
   int offsets [12];
+  bit lowered_before;
+  int before_count;
   set_max_cycles(16_000_000);
   foreach (offsets[n]) offsets[n] = n - 10;
+  before_count = 0;
   port_no_load_line();
   seq_short_epochs();
   seq_prepare(0);
   seq_fixed_all(PORT_GUARD_FROM);
   seq_enable();
   seq_wait_settled();
-  foreach (offsets[n]) port_guard_trial(offsets[n]);
+  foreach (offsets[n]) begin
+    port_guard_trial(offsets[n], lowered_before);
+    if (lowered_before) before_count++;
+  end
+
+  // The offsets must straddle the last lowering the old guard allows
+  if (before_count == 0 || before_count == $size(offsets)) begin
+    error($sformatf("%0d of %0d trials lowered before the guard tick", before_count,
+                    $size(offsets)));
+  end
   port_expect_no_clock_fault("after the guard trials");
   port_expect_invariants("guard commit");
 endtask
