@@ -101,7 +101,8 @@ function automatic vf_table_t port_steep_table();
   entries[1] = '{vcode: 8'd52, fcode: 8'd36};
   for (int i = PORT_STEEP_KNEE; i < VF_ENTRIES; i++) begin
     fcode            = PORT_STEEP_FCODE_KNEE + PORT_STEEP_FCODE_STEP * (i - PORT_STEEP_KNEE);
-    entries[i].vcode = VCODE_W'(PORT_STEEP_VCODE_KNEE + PORT_STEEP_VCODE_STEP * (i - PORT_STEEP_KNEE));
+    entries[i].vcode = VCODE_W'(PORT_STEEP_VCODE_KNEE +
+                                PORT_STEEP_VCODE_STEP * (i - PORT_STEEP_KNEE));
     entries[i].fcode = FCODE_W'((fcode > 255) ? 255 : fcode);
   end
   return entries;
@@ -190,7 +191,9 @@ task automatic port_expect_no_clock_fault(input string where);
 endtask
 
 task automatic port_expect_invariants(input string where);
-  if (u_plant.u_invariants.total_violations() != 0) error($sformatf("%s: invariant violated", where));
+  if (u_plant.u_invariants.total_violations() != 0) begin
+    error($sformatf("%s: invariant violated", where));
+  end
 endtask
 
 // ============================================================================
@@ -343,7 +346,9 @@ endtask
 task automatic port_settle_at_top_100();
   seq_prepare_tables(port_top_100_table(), default_vf_table(), PORT_TOP_FCODE_BASE);
   seq_clock_start(seq_cfg.table_top());
-  if (seq_cfg.table_top() != 100) error($sformatf("table top %0d, expected 100", seq_cfg.table_top()));
+  if (seq_cfg.table_top() != 100) begin
+    error($sformatf("table top %0d, expected 100", seq_cfg.table_top()));
+  end
   seq_fixed_all(100);
   seq_enable();
   seq_wait_settled();
@@ -390,7 +395,7 @@ endtask
 
 // With every VCO known at 100, FIXED 50 is a hop by one. Cluster 0's hop
 // takes longer than HOP_TMO, so it must take a clock fault HOP_TMO + 1
-// cycles after its request; the late answer then completes the request.
+// cycles after its request. The late answer then completes the request.
 task automatic test_port_hop_below_128_timeout();
   int     c;
   int     hops_before [NUM_CLUSTERS];
@@ -408,7 +413,8 @@ task automatic test_port_hop_below_128_timeout();
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   request_cycle = -1;
   fault_cycle   = -1;
-  while (fault_cycle < 0 && (request_cycle < 0 || cycle_count - request_cycle < 16 * seq_cfg.relock_tmo + 40)) begin
+  while (fault_cycle < 0 &&
+         (request_cycle < 0 || cycle_count - request_cycle < seq_cfg.relock_cycles() + 40)) begin
     @(negedge clk);
     if (request_cycle < 0 && freq_req[c] === 1'b1) request_cycle = cycle_count;
     if (request_cycle >= 0 && u_dut.dvfs_bus.clk_fault[c] === 1'b1) fault_cycle = cycle_count;
@@ -502,8 +508,8 @@ task automatic port_guard_trial(input int offset, output bit lowered_before);
     if (cycle_count > tick + period && reg_cmd_valid[RAIL_COMPUTE] === 1'b1 &&
         seq_cfg.allowed_fcode(int'(reg_vcode[RAIL_COMPUTE])) < PORT_GUARD_TO) begin
       bad++;
-      error($sformatf("offset %0d: compute lowered to %0d %0d cycles after the guard tick with every cluster at %0d",
-                      offset, reg_vcode[RAIL_COMPUTE], cycle_count - tick - period, PORT_GUARD_TO));
+      error($sformatf("offset %0d: compute lowered to %0d %0d cycles after the guard tick",
+                      offset, reg_vcode[RAIL_COMPUTE], cycle_count - tick - period));
     end
   end
   freq_ack_block = '0;
