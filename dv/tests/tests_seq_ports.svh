@@ -101,7 +101,8 @@ function automatic vf_table_t port_steep_table();
   entries[1] = '{vcode: 8'd52, fcode: 8'd36};
   for (int i = PORT_STEEP_KNEE; i < VF_ENTRIES; i++) begin
     fcode            = PORT_STEEP_FCODE_KNEE + PORT_STEEP_FCODE_STEP * (i - PORT_STEEP_KNEE);
-    entries[i].vcode = VCODE_W'(PORT_STEEP_VCODE_KNEE + PORT_STEEP_VCODE_STEP * (i - PORT_STEEP_KNEE));
+    entries[i].vcode = VCODE_W'(PORT_STEEP_VCODE_KNEE +
+                                PORT_STEEP_VCODE_STEP * (i - PORT_STEEP_KNEE));
     entries[i].fcode = FCODE_W'((fcode > 255) ? 255 : fcode);
   end
   return entries;
@@ -190,7 +191,9 @@ task automatic port_expect_no_clock_fault(input string where);
 endtask
 
 task automatic port_expect_invariants(input string where);
-  if (u_plant.u_invariants.total_violations() != 0) error($sformatf("%s: invariant violated", where));
+  if (u_plant.u_invariants.total_violations() != 0) begin
+    error($sformatf("%s: invariant violated", where));
+  end
 endtask
 
 // ============================================================================
@@ -343,7 +346,9 @@ endtask
 task automatic port_settle_at_top_100();
   seq_prepare_tables(port_top_100_table(), default_vf_table(), PORT_TOP_FCODE_BASE);
   seq_clock_start(seq_cfg.table_top());
-  if (seq_cfg.table_top() != 100) error($sformatf("table top %0d, expected 100", seq_cfg.table_top()));
+  if (seq_cfg.table_top() != 100) begin
+    error($sformatf("table top %0d, expected 100", seq_cfg.table_top()));
+  end
   seq_fixed_all(100);
   seq_enable();
   seq_wait_settled();
@@ -390,7 +395,7 @@ endtask
 
 // With every VCO known at 100, FIXED 50 is a hop by one. Cluster 0's hop
 // takes longer than HOP_TMO, so it must take a clock fault HOP_TMO + 1
-// cycles after its request; the late answer then completes the request.
+// cycles after its request. The late answer then completes the request.
 task automatic test_port_hop_below_128_timeout();
   int     c;
   int     hops_before [NUM_CLUSTERS];
@@ -408,7 +413,8 @@ task automatic test_port_hop_below_128_timeout();
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   request_cycle = -1;
   fault_cycle   = -1;
-  while (fault_cycle < 0 && (request_cycle < 0 || cycle_count - request_cycle < 16 * seq_cfg.relock_tmo + 40)) begin
+  while (fault_cycle < 0 &&
+         (request_cycle < 0 || cycle_count - request_cycle < seq_cfg.relock_cycles() + 40)) begin
     @(negedge clk);
     if (request_cycle < 0 && freq_req[c] === 1'b1) request_cycle = cycle_count;
     if (request_cycle >= 0 && u_dut.dvfs_bus.clk_fault[c] === 1'b1) fault_cycle = cycle_count;
@@ -449,7 +455,7 @@ endtask
 // The relock answers are held back and released at an offset from the epoch
 // tick at which LL_GUARD_C = 12 is committed. A compute lowering on the pins
 // after that tick must fit the held codes with the new guard.
-task automatic port_guard_trial(input int offset);
+task automatic port_guard_trial(input int offset, output bit lowered_before);
   longint tick;
   longint period;
   longint release_cycle;
@@ -479,7 +485,8 @@ task automatic port_guard_trial(input int offset);
                               (32'(SEQ_UNCORE_SEL) << 16) | 32'(PORT_GUARD_HIGH));
   apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
   release_cycle = tick + period + offset;
-  bad = 0;
+  bad            = 0;
+  lowered_before = 1'b0;
   while (cycle_count < tick + period + 200) begin
     @(negedge clk);
     if (cycle_count == release_cycle) freq_ack_block = '0;
@@ -490,6 +497,10 @@ task automatic port_guard_trial(input int offset);
     if (cycle_count == tick + period && u_dut.tick_bus.epoch_tick !== 1'b1) begin
       error($sformatf("offset %0d: no epoch tick where one was expected", offset));
     end
+    if (reg_cmd_valid[RAIL_COMPUTE] === 1'b1 && cycle_count <= tick + period &&
+        int'(reg_vcode[RAIL_COMPUTE]) < seq_ref.acked[RAIL_COMPUTE]) begin
+      lowered_before = 1'b1;
+    end
     if (reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
       note($sformatf("offset %0d: compute command %0d at %0d from the guard tick", offset,
                      reg_vcode[RAIL_COMPUTE], cycle_count - tick - period));
@@ -497,8 +508,8 @@ task automatic port_guard_trial(input int offset);
     if (cycle_count > tick + period && reg_cmd_valid[RAIL_COMPUTE] === 1'b1 &&
         seq_cfg.allowed_fcode(int'(reg_vcode[RAIL_COMPUTE])) < PORT_GUARD_TO) begin
       bad++;
-      error($sformatf("offset %0d: compute lowered to %0d %0d cycles after the guard tick with every cluster at %0d",
-                      offset, reg_vcode[RAIL_COMPUTE], cycle_count - tick - period, PORT_GUARD_TO));
+      error($sformatf("offset %0d: compute lowered to %0d %0d cycles after the guard tick",
+                      offset, reg_vcode[RAIL_COMPUTE], cycle_count - tick - period));
     end
   end
   freq_ack_block = '0;
@@ -510,15 +521,27 @@ endtask
 
 task automatic test_port_guard_commit_lowering();
   int offsets [12];
+  bit lowered_before;
+  int before_count;
   set_max_cycles(16_000_000);
   foreach (offsets[n]) offsets[n] = n - 10;
+  before_count = 0;
   port_no_load_line();
   seq_short_epochs();
   seq_prepare(0);
   seq_fixed_all(PORT_GUARD_FROM);
   seq_enable();
   seq_wait_settled();
-  foreach (offsets[n]) port_guard_trial(offsets[n]);
+  foreach (offsets[n]) begin
+    port_guard_trial(offsets[n], lowered_before);
+    if (lowered_before) before_count++;
+  end
+
+  // The offsets must straddle the last lowering the old guard allows
+  if (before_count == 0 || before_count == $size(offsets)) begin
+    error($sformatf("%0d of %0d trials lowered before the guard tick", before_count,
+                    $size(offsets)));
+  end
   port_expect_no_clock_fault("after the guard trials");
   port_expect_invariants("guard commit");
 endtask
