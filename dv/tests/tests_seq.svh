@@ -1097,8 +1097,10 @@ endtask
 // ============================================================================
 // After an enable every VCO code is unknown, so a request below 128 counts
 // one code above itself. With FIXED exactly on an entry the rail target must
-// cover that code, or the raise waits for a rail that never rises. The
-// second entry is raised from the first, with the VCO codes still unknown.
+// cover that code, or the raise waits for a rail that never rises. At rest
+// the clusters dip one code and return, after which the VCO codes are known
+// and the target falls to the grant's own entry. The second entry is raised
+// from the first.
 task automatic test_grant_on_entry_unknown_vco();
   int          entries[2];
   int          grant;
@@ -1129,12 +1131,14 @@ task automatic test_grant_on_entry_unknown_vco();
     seq_wait_settled();
     seq_check_settled($sformatf("grant %0d", grant));
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (seq_ref.vco_known[c]) error($sformatf("cluster %0d VCO code known to the model", c));
+      if (!seq_ref.vco_known[c] || seq_ref.vco[c] != grant) begin
+        error($sformatf("cluster %0d VCO code not known at %0d", c, grant));
+      end
     end
     apb_read_ok(ADDR_RAIL_STATUS, rail);
-    if (int'(rail[23:16]) != seq_cfg.compute_code_for(grant + 1)) begin
-      error($sformatf("compute target %0d for grant %0d, the wanted code %0d needs %0d",
-                      rail[23:16], grant, grant + 1, seq_cfg.compute_code_for(grant + 1)));
+    if (int'(rail[23:16]) != seq_cfg.compute_code_for(grant)) begin
+      error($sformatf("compute target %0d for grant %0d, which needs %0d", rail[23:16], grant,
+                      seq_cfg.compute_code_for(grant)));
     end
   end
   seq_clock_faults(faults);
@@ -1144,7 +1148,9 @@ endtask
 
 // A table topping out below 128 with FIXED at the top: with the VCO codes
 // unknown the grant would run one code above the table, so every cluster
-// settles one code lower and stays there. FIXED at 255 clips to the same grant.
+// first rests one code lower, with its VCO code pinned there. A dip of one
+// code and back makes the code known, and the cluster then rises to the
+// table top. FIXED at 255 clips to the same grant.
 task automatic test_grant_at_table_top_below_128();
   int        top;
   int        grants        [NUM_CLUSTERS];
@@ -1173,9 +1179,13 @@ task automatic test_grant_at_table_top_below_128();
         error($sformatf("FIXED %0d: grant of cluster %0d is %0d, table top %0d", settings[n], c,
                         grants[c], top));
       end
-      if (acks[c] != top - 1) begin
+      if (acks[c] != top) begin
         error($sformatf("FIXED %0d: cluster %0d at %0d, expected %0d", settings[n], c, acks[c],
-                        top - 1));
+                        top));
+      end
+      if (!seq_ref.vco_known[c] || seq_ref.vco[c] != top) begin
+        error($sformatf("FIXED %0d: VCO code of cluster %0d not known at %0d", settings[n], c,
+                        top));
       end
     end
 
