@@ -323,7 +323,9 @@ package lyr_regmap_pkg;
 
   localparam int unsigned NUM_EVENT_CODES = 27;
 
-  localparam event_desc_t EVENT_CODES[NUM_EVENT_CODES] = '{
+  // Held in a const variable rather than a localparam, because Verilator
+  // 5.052 faults on a select from a parameter array of unpacked structs
+  const event_desc_t EVENT_CODES[NUM_EVENT_CODES] = '{
       '{"COMMIT",          8'h01, 0},
       '{"ENABLE",          8'h02, 0},
       '{"DISABLE",         8'h03, 0},
