@@ -167,18 +167,20 @@ module lyr_climb_step
     end
   end
 
-  // Slot 23: step size doubles on a repeat, halves on a flip
+  // Slot 23: step size doubles on a repeat, halves on a flip and forgets the direction
   step_t                  step_old;
   dir_t                   dir_old;
   logic  [CLIMB_STEP_W:0] step_cand;
   logic                   moves;
+  logic                   halves;
 
   assign step_old = step_q[cl];
   assign dir_old  = dir_q[cl];
   assign moves    = kept && (dir_q_new != DIR_NONE);
+  assign halves   = forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old));
 
   always_comb begin
-    if (forced_up_q || ((dir_old != DIR_NONE) && (dir_q_new != dir_old))) begin
+    if (halves) begin
       step_cand = {1'b0, step_old >> 1};
     end else if (dir_old == dir_q_new) begin
       step_cand = {step_old, 1'b0};
@@ -200,7 +202,7 @@ module lyr_climb_step
       move_dir_q <= DIR_NONE;
     end else if (at(grad_state, 23)) begin
       step_new_q <= moves ? step_cand[CLIMB_STEP_W-1:0] : step_old;
-      dir_new_q  <= moves ? dir_q_new : dir_old;
+      dir_new_q  <= !moves ? dir_old : halves ? DIR_NONE : dir_q_new;
       move_dir_q <= moves ? dir_q_new : DIR_NONE;
     end
   end
