@@ -26,6 +26,7 @@ localparam int unsigned CLB_LIMIT_LAMBDA_SHIFT = 3;
 localparam int unsigned CLB_GUARD_DIV          = 128;
 localparam int unsigned CLB_STEP_BOUND         = 15;
 localparam int unsigned CLB_OPT_EPOCHS         = 60;
+localparam int unsigned CLB_OPT_HOLD_EPOCHS    = 80;
 localparam int unsigned CLB_HOLD_EPOCHS        = 100;
 localparam int unsigned CLB_RANGE_PAIRS        = 12;
 localparam real         CLB_OPT_TARGET         = 97.0;
@@ -741,8 +742,10 @@ task automatic clb_pair_by_epoch(input int last_epoch, output real tput, output 
 endtask
 
 // The pair that ends by target_epoch as in clb_pair_by_epoch, then the
-// lowest of the pairs that end after it up to hold_epoch, with the registers
-// checked at every pair end
+// lowest of the pairs that end after target_epoch up to hold_epoch, with the
+// registers checked at every pair end. A caller already past target_epoch
+// gets its last pair as the first figure, and that pair counts among the
+// later ones too.
 real clb_hold_low;
 int  clb_hold_pairs;
 
@@ -753,6 +756,10 @@ task automatic clb_pair_hold(input int target_epoch, input int hold_epoch, outpu
   clb_pair_by_epoch(target_epoch, tput_at, power_w, enables_from);
   clb_hold_low   = 1.0e12;
   clb_hold_pairs = 0;
+  if (clb_last_pair_epoch > target_epoch) begin
+    clb_hold_low   = tput_at;
+    clb_hold_pairs = 1;
+  end
   fork
     begin
       while (clb_epoch_index + 2 <= hold_epoch) begin
@@ -778,6 +785,24 @@ task automatic clb_pair_hold(input int target_epoch, input int hold_epoch, outpu
                  tput_low));
 endtask
 
+// Both figures are printed, but only the pairs after the target epoch are
+// held to the target
+task automatic clb_judge_hold(input string name, input real optimum_tput, input real tput_at,
+                              input real tput_low, input int pairs);
+  real at_pct;
+  real low_pct;
+  at_pct  = 100.0 * tput_at / optimum_tput;
+  low_pct = 100.0 * tput_low / optimum_tput;
+  $display("METRIC %s_pct %0.2f %% target none", name, at_pct);
+  $display("METRIC %s_low_pct %0.2f %% target %0.0f", name, low_pct, CLB_OPT_TARGET);
+  if (pairs == 0) begin
+    error($sformatf("%s: no pair ended after epoch %0d", name, CLB_OPT_EPOCHS));
+  end else if (low_pct < CLB_OPT_TARGET) begin
+    error($sformatf("%s: a pair after epoch %0d at %0.2f%% of the optimum", name,
+                    CLB_OPT_EPOCHS, low_pct));
+  end
+endtask
+
 function automatic int clb_table_top();
   vf_table_t vf;
   vf = default_vf_table();
@@ -785,16 +810,17 @@ function automatic int clb_table_top();
 endfunction
 
 // ============================================================================
-// Target: 97 % of the optimum by epoch 60
+// Target: 97 % of the optimum in every pair after epoch 60
 // ============================================================================
 // With enables set, the run measures the enable figures over its second
 // half instead of the target, so that a missed target cannot hide them
 task automatic test_climb_optimum(input string suffix, input bit enables = 1'b0);
   clb_optimum_t optimum;
   real          tput;
+  real          tput_low;
   real          power_w;
-  real          pct;
   real          worst_pct;
+  int           pairs;
   string        scenario;
 
   scenario = {"dv/tests/cases/climb_", suffix, ".scn"};
@@ -804,22 +830,17 @@ task automatic test_climb_optimum(input string suffix, input bit enables = 1'b0)
 
   clb_setup(scenario, MODE_CLIMB, PWR_SAFE_FCODE + 16);
   clb_worst_pct = -100.0;
-  clb_pair_by_epoch(CLB_OPT_EPOCHS, tput, power_w, enables ? CLB_OPT_EPOCHS / 2 : 0);
-  worst_pct = clb_worst_pct;
   if (enables) begin
+    clb_pair_by_epoch(CLB_OPT_EPOCHS, tput, power_w, CLB_OPT_EPOCHS / 2);
     clb_finish_checks(CLB_OPT_EPOCHS / 2 - 2);
     return;
   end
-  pct = 100.0 * tput / optimum.tput;
-  if (worst_pct < 0.0) worst_pct = 0.0;
-  $display("METRIC climb_opt_pct_%s%s %0.2f %% target %0.0f", suffix, clb_seed_tag, pct,
-           CLB_OPT_TARGET);
+  clb_pair_hold(CLB_OPT_EPOCHS, CLB_OPT_HOLD_EPOCHS, tput, tput_low, pairs);
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
+  note($sformatf("optimum %0.1f ops/ns at %0.1f W", optimum.tput, optimum.power_w));
+  clb_judge_hold({"climb_opt_", suffix, clb_seed_tag}, optimum.tput, tput, tput_low, pairs);
   $display("METRIC climb_cap_excess_pct_%s%s %0.2f %% target %0.0f", suffix, clb_seed_tag,
            worst_pct, CLB_CAP_LIMIT);
-  note($sformatf("optimum %0.1f ops/ns at %0.1f W", optimum.tput, optimum.power_w));
-  if (pct < CLB_OPT_TARGET) begin
-    error($sformatf("%s: %0.2f%% of the optimum by epoch %0d", suffix, pct, CLB_OPT_EPOCHS));
-  end
   if (worst_pct > CLB_CAP_LIMIT) begin
     error($sformatf("%s: fast window %0.2f%% over the cap", suffix, worst_pct));
   end
@@ -1191,7 +1212,7 @@ endtask
 // nothing in the rules takes the rail back down while the top clusters ask
 // up, so the entry is not held to the optimum's. Entry 24 holds up to 98.4 %
 // of the optimum and every entry above it less, so once refused, the crossing
-// must stay refused, and the last pair must still reach 97 %.
+// must stay refused, and every pair after epoch 60 must still reach 97 %.
 task automatic test_climb_crossing_refused();
   clb_optimum_t optimum;
   int           optimum_entry;
@@ -1203,7 +1224,9 @@ task automatic test_climb_crossing_refused();
   bit           budget_cut;
   bit [7:0]     parked;
   real          worst_pct;
-  real          pct;
+  real          tput;
+  real          tput_low;
+  int           pairs;
 
   load_scenario("dv/tests/cases/climb_hetero_hi.scn");
   clb_read_optimum(optimum);
@@ -1232,19 +1255,15 @@ task automatic test_climb_crossing_refused();
       if (refused_entry < 0) refused_entry = entry;
     end
   end
-  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
-  pct       = 100.0 * clb_last_pair_tput / optimum.tput;
   $display("METRIC climb_crossing_refusals %0d pairs target 1", refusals);
   $display("METRIC climb_crossing_refused_entry %0d entry target %0d", refused_entry,
            optimum_entry);
-  $display("METRIC climb_crossing_refused_pct %0.2f %% target %0.0f", pct, CLB_OPT_TARGET);
   if (refusals == 0) begin
     error("no step across the entry top was refused in 8 pairs at the top of the entry");
   end
-  if (pct < CLB_OPT_TARGET) begin
-    error($sformatf("%0.2f%% of the optimum in the pair ending at epoch %0d", pct,
-                    clb_last_pair_epoch));
-  end
+  clb_pair_hold(CLB_OPT_EPOCHS, CLB_OPT_HOLD_EPOCHS, tput, tput_low, pairs);
+  clb_judge_hold("climb_crossing_refused", optimum.tput, tput, tput_low, pairs);
+  worst_pct = (clb_worst_pct < 0.0) ? 0.0 : clb_worst_pct;
   if (worst_pct > CLB_CAP_LIMIT) begin
     error($sformatf("fast window %0.2f%% over the cap", worst_pct));
   end

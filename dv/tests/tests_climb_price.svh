@@ -302,15 +302,15 @@ task automatic price_step_cap(input real cap_w);
   note($sformatf("cap stepped to %0.0f W", cap_w));
 endtask
 
-// Fails a test whose measured pair falls short of the optimum
-task automatic price_judge(input string name, input real tput, input clb_optimum_t optimum);
-  real pct;
-  pct = price_percent(tput, optimum);
-  $display("METRIC %s_pct %0.2f %% target %0.0f", name, pct, CLB_OPT_TARGET);
-  if (pct < CLB_OPT_TARGET) begin
-    error($sformatf("%s: %0.2f%% of the optimum (%0.1f of %0.1f ops/ns)", name, pct, tput,
-                    optimum.tput));
-  end
+// Called once the log has reached the target epoch. The pairs after it are
+// watched up to the hold epoch but not logged, so the checks on the log keep
+// their window.
+task automatic price_judge(input string name, input clb_optimum_t optimum);
+  real tput;
+  real tput_low;
+  int  pairs;
+  clb_pair_hold(PRICE_TARGET_EPOCHS, CLB_OPT_HOLD_EPOCHS, tput, tput_low, pairs);
+  clb_judge_hold(name, optimum.tput, tput, tput_low, pairs);
 endtask
 
 task automatic price_judge_window(input string name);
@@ -362,19 +362,19 @@ task automatic test_climb_cap_step(input string workload);
   if (!low_optimum.found || !high_optimum.found) return;
 
   price_setup(low_scenario, MODE_CLIMB, PWR_SAFE_FCODE + 16);
-  price_allow_epochs(3 * PRICE_TARGET_EPOCHS);
+  price_allow_epochs(3 * CLB_OPT_HOLD_EPOCHS);
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
-  price_judge({name, "_start"}, clb_last_pair_tput, low_optimum);
+  price_judge({name, "_start"}, low_optimum);
 
   // Up
   price_step_cap(high_cap);
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
-  price_judge({name, "_up"}, clb_last_pair_tput, high_optimum);
+  price_judge({name, "_up"}, high_optimum);
 
   // Down
   price_step_cap(low_cap);
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
-  price_judge({name, "_down"}, clb_last_pair_tput, low_optimum);
+  price_judge({name, "_down"}, low_optimum);
 
   price_judge_window(name);
   $display("METRIC %s_step_excess_pct %0.2f %% target none", name, price_step_pct);
@@ -420,7 +420,7 @@ task automatic test_climb_r17_inside_entry();
     error($sformatf("lambda moved from %0d to %0d in the last %0d pairs, band %0.1f", low, high,
                     PRICE_STEADY_PAIRS, band));
   end
-  price_judge("climb_r17", clb_last_pair_tput, optimum);
+  price_judge("climb_r17", optimum);
   price_judge_window("climb_r17");
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
@@ -457,7 +457,7 @@ task automatic test_climb_r18_current_limit();
   if (price_worst_current_pct > CLB_CAP_LIMIT) begin
     error($sformatf("filtered compute current %0.2f%% over its limit", price_worst_current_pct));
   end
-  price_judge("climb_r18", clb_last_pair_tput, optimum);
+  price_judge("climb_r18", optimum);
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
 
@@ -555,7 +555,7 @@ task automatic test_climb_r19_cap_cut();
     error($sformatf("lambda outside %0.1f of its settled %0d in %0d pairs from pair %0d after the cut",
                     band, settled, late, PRICE_LAMBDA_PAIRS));
   end
-  price_judge("climb_r19_cut", clb_last_pair_tput, optimum);
+  price_judge("climb_r19_cut", optimum);
   price_judge_window("climb_r19_cut");
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 + PRICE_CUT_EPOCH / 2 - 4);
 endtask
@@ -580,7 +580,7 @@ task automatic test_climb_r19_thermal();
   price_read_row("climb_r19_therm", optimum, lambda, current_a);
   if (!optimum.found) return;
   price_setup("dv/tests/cases/climb_r19_slow.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
-  price_allow_epochs(PRICE_SLOW_EPOCHS + PRICE_TARGET_EPOCHS);
+  price_allow_epochs(PRICE_SLOW_EPOCHS + CLB_OPT_HOLD_EPOCHS);
   price_run_to_epoch(PRICE_SLOW_EPOCHS);
   note($sformatf("slow window %0.1f W, limit %0.1f W", pwr_watts(pwr_model.window[2]),
                  pwr_watts(pwr_model.cfg.limit[2])));
@@ -607,7 +607,7 @@ task automatic test_climb_r19_thermal();
     error($sformatf("thermal ceiling of cluster %0d is %0d, expected 130", PRICE_THERMAL_CLUSTER,
                     ceiling));
   end
-  price_judge("climb_r19_thermal", clb_last_pair_tput, optimum);
+  price_judge("climb_r19_thermal", optimum);
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 + PRICE_SLOW_EPOCHS / 2 - 4);
 endtask
 
@@ -615,7 +615,7 @@ endtask
 // R20: into cap-and-climb from another mode over the cap
 // ============================================================================
 // λ must sit at its floor in the last epoch before the change, because no
-// climbing mode ran, and the climb then reaches 97 % within 60 epochs
+// climbing mode ran, and every pair of the climb after epoch 60 then reaches 97 %
 task automatic test_climb_r20_mode_change(input int first_mode, input string name);
   clb_optimum_t optimum;
   logic [31:0]  data;
@@ -645,7 +645,7 @@ task automatic test_climb_r20_mode_change(input int first_mode, input string nam
   end
   price_watch_start();
   price_run_to_epoch(PRICE_TARGET_EPOCHS);
-  price_judge(name, clb_last_pair_tput, optimum);
+  price_judge(name, optimum);
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
 
@@ -690,7 +690,7 @@ task automatic test_climb_poorer(input string tag);
   note($sformatf("poorer clusters %02h, optimum entry top %0d, last pair entry %0d", poorer, top,
                  price_log[$].entry));
   if (poorer == 0) error("the optimum has no poorer cluster");
-  price_judge({"climb_", tag}, clb_last_pair_tput, optimum);
+  price_judge({"climb_", tag}, optimum);
   price_judge_window({"climb_", tag});
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask

@@ -193,7 +193,7 @@ task automatic test_climb_r26_cap_raise();
   if (!optimum.found) return;
   entry = price_optimum_entry(optimum);
   price_setup("dv/tests/cases/climb_r26_low.scn", MODE_CLIMB, PWR_SAFE_FCODE + 16);
-  price_allow_epochs(REVIEW_RAISE_EPOCH + PRICE_TARGET_EPOCHS);
+  price_allow_epochs(REVIEW_RAISE_EPOCH + CLB_OPT_HOLD_EPOCHS);
   price_run_to_epoch(REVIEW_RAISE_EPOCH);
 
   // Stimulus at the raise
@@ -222,7 +222,7 @@ task automatic test_climb_r26_cap_raise();
   $display("METRIC climb_r26_raise_entries_above %0d pairs target 0", above);
   note($sformatf("optimum entry %0d, last pair entry %0d, optimum multiplier %0.2f", entry,
                  price_log[$].entry, lambda));
-  price_judge("climb_r26_raise", clb_last_pair_tput, optimum);
+  price_judge("climb_r26_raise", optimum);
   price_judge_window("climb_r26_raise");
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 + REVIEW_RAISE_EPOCH / 2 - 4);
 endtask
@@ -311,7 +311,7 @@ task automatic test_climb_r28_current_entry();
     error($sformatf("limiter ceiling active for %0d us in the last %0d pairs", review_ceiling_us,
                     PRICE_STEADY_PAIRS));
   end
-  price_judge("climb_r28", clb_last_pair_tput, optimum);
+  price_judge("climb_r28", optimum);
   clb_finish_checks(PRICE_TARGET_EPOCHS / 2 - 2);
 endtask
 
