@@ -1157,18 +1157,19 @@ class climb_model;
       record.dir_raw[c]  = dir_r;
       dir = (dir_r == dir_f) ? dir_f : 0;
 
+      // A flip or a forced step up halves k and clears h, so the next step
+      // the same way starts from the halved size
       if (dir != 0) begin
         k = step[c];
-        if (forced) begin
+        next_dir[c] = dir;
+        if (forced || (last_dir[c] != DIR_NONE && dir != last_dir[c])) begin
           k = k >> 1;
-        end else if (last_dir[c] != DIR_NONE && dir != last_dir[c]) begin
-          k = k >> 1;
+          next_dir[c] = DIR_NONE;
         end else if (last_dir[c] == dir) begin
           k = 2 * k;
         end
         k = max_int(k_min, min_int(k, k_max));
         next_step[c] = k;
-        next_dir[c]  = dir;
         step_move[c] = dir * k * delta;
         move[c]      = step_move[c];
 
