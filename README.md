@@ -212,14 +212,16 @@ requirements' figures.
 | Recovery after a raise completes on stale telemetry (`proxy_r12_outstanding_raise`) | 1.22 fast windows, peak 9.49 % over | 2 fast windows | `make test` |
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
+| Fast window over the cap after three cap steps on a random table, and after a small load step (`limit_cap_steps`, `limit_window_resolution`) | 0.51 % at most; 0.02 %, back under the cap in 1.35 fast windows | at most 2 %, two fast windows | `make test` |
 | Power over the cap, both rails near full scale, unequal gains | 0.00 % | at most 2 % | `make test` |
-| Cap-and-climb throughput, % of the SciPy optimum over the one full pair ending at epoch 60, one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 99.02 / 98.88, memory 98.01 / 98.97, mixed 99.25 / 99.20, heterogeneous 98.79 / 98.95 (low / high cap), entry-top park 98.59, exchange 98.85 (99.46 and 99.32 at the first and second seeds) | at least 97 % in every pair ending after epoch 60 on a steady workload and cap | `make test`, `make test-seeds` |
-| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), % of each cap's optimum | compute 99.12, 99.55, 98.60; heterogeneous 99.08, 99.29, 99.05; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
-| Review cases of λ as the price of a watt | optimum inside an entry 99.43 % with no rail command in the last 15 pairs, but λ ramps by 142 against a band of 62 (`climb_r17_inside_entry`, a known failure); current limit binding 99.40 %, entry 15, current 3.00 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.30, 97.68, 98.93 % (`climb_r20_*`); 20 % cap cut 99.12 %, 12 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 23 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
-| Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 99.39 %, current 2.92 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
-| Review cases of poorer clusters and λ's settling | a crossing that can never fit: 99.47 %, the poorer clusters within one step of the optimum (`climb_r21_never_fits`); with a memory-bound cluster at its knee: 93.83 %, 8 pair-clusters away (`climb_r25_knee_member`, a known failure); grown steps meeting the cap: no base more than one step below the optimum (`climb_r26_grown_steps`); a 20 % cap raise: 99.43 %, no crossing above the new optimum's entry (`climb_r26_cap_raise`); cap cut and raise after 15 settled pairs: λ outside its band for 15 and 12 pairs (`climb_r27_settled_steps`, a known failure) | as each test states | `make test` |
+| Cap-and-climb throughput, % of the SciPy optimum, lowest pair ending after epoch 60 (the rows run to epoch 80), one set of settings, start code 80, worst of three LFSR seeds (`climb_opt_*`, `_seed2`, `_seed3`) | compute 98.92 / 98.88, memory 98.24 / 98.47, mixed 98.13 / 98.73, heterogeneous 98.61 / 98.83 (low / high cap), entry-top park 98.60, exchange 98.38 | at least 97 % in every pair ending after epoch 60 on a steady workload and cap | `make test`, `make test-seeds` |
+| Cap-and-climb throughput on the filed reference plant (`climb_draw_*`: compute-bound, heterogeneous and memory-bound draws, 12 random draws, after energy-efficiency and thermal-only mode, after a cap raise, an overcurrent alert, hot zones and a safe request), % of the exact integer optimum, lowest pair after epoch 60 | 23 of 29 rows pass: compute 99.48, heterogeneous 98.95, memory 99.07, random draws 97.41 or more but random12, every recovery after an alert, hot zones or a safe request 98.91 or more. 6 known failures: random12 94.08, compute after a cap raise 96.30, heterogeneous from energy efficiency 88.43, compute and heterogeneous from thermal-only 93.75 and 93.76 (79.1 at epoch 60), and an energy saving of 5.40 % in energy-efficiency mode | at least 97 %; 15 % less energy | `make test` |
+| Cap stepped low to high and back in mid-climb (`climb_cap_step_compute`, `climb_cap_step_hetero`), lowest pair after epoch 60 of each cap, % of its optimum | compute 98.92, 99.47, 98.75; heterogeneous 98.68, 98.85, 98.81; fast window back under the cap within two fast windows after every step | at least 97 %, two fast windows | `make test` |
+| Review cases of λ as the price of a watt, lowest pair after epoch 60 | optimum inside an entry 98.59 % with no rail command in the last 15 pairs, but λ spreads by 132 against a band of 61 (`climb_r17_inside_entry`, a known failure); current limit binding 99.17 %, entry 15, current 2.11 % under its limit (`climb_r18_current_limit`); into cap-and-climb from energy efficiency, thermal-only and fixed 99.04, 98.55, 98.52 % (`climb_r20_*`); 20 % cap cut 98.69 %, 10 pair-clusters below the new optimum and λ late by 10 pairs (`climb_r19_cap_cut`, a known failure); λ at its clamp in 18 pairs (`climb_lambda_clamp`) | as each test states | `make test` |
+| Current limit binding with the optimum one entry above the present one (`climb_r28_current_entry`) | 99.11 % lowest pair after epoch 60, current 2.81 % under its limit, the limiter's current ceiling never active in the last 15 pairs | 97 %, within the limit, never active | `make test` |
+| Review cases of poorer clusters and λ's settling, lowest pair after epoch 60 | a crossing that can never fit: 99.19 %, but the poorer clusters one to two steps short of their optimum in three of the last four pairs (`climb_r21_never_fits`, a known failure); with a memory-bound cluster at its knee: 96.41 %, 8 pair-clusters away (`climb_r25_knee_member`, a known failure); grown steps meeting the cap: no base more than one step below the optimum (`climb_r26_grown_steps`); a 20 % cap raise: 98.29 %, no crossing above the new optimum's entry (`climb_r26_cap_raise`); cap cut and raise after 15 settled pairs: λ outside its band for 8 and 12 pairs (`climb_r27_settled_steps`, a known failure) | as each test states | `make test` |
 | Fast window over the cap in the same runs, and from the lowest code with the largest step bound (`climb_r13_*`) | 0.00 % in every row | at most 2 % | `make test` |
-| Energy-efficiency mode, memory-bound, against the fixed top point, worst of three seeds (`climb_effic_target` from the top code, `climb_effic_target_low` from code 80) | 62.68 % less energy per operation at 0.03 % throughput loss; 65.32 % at 0.04 % | at least 15 % less, at most 2 % loss | `make test`, `make test-seeds` |
+| Energy-efficiency mode, memory-bound, against the fixed top point, worst of three seeds (`climb_effic_target` from the top code, `climb_effic_target_low` from code 80) | 62.68 % less energy per operation at 0.03 % throughput loss; 67.25 % at 0.04 % | at least 15 % less, at most 2 % loss | `make test`, `make test-seeds` |
 | Memory-bound clusters parked with the − half at or above the knee (`climb_r6_effic_knee`, three seeds) | 8 of 8 at every seed | 8 of 8 | `make test`, `make test-seeds` |
 | Climb across the frequency range (`climb_r7_range`, three seeds) | 8 pairs at every seed | within 12 pairs | `make test`, `make test-seeds` |
 | Knee floor after a knee falling from code 120 to 100 without a phase flag (`climb_r22_falling_knee`) | every − half within δ above the new knee 12 pairs after the fall, none moved at the steady knee | within the specification's 12 pairs | `make test` |
@@ -234,22 +236,22 @@ requirements' figures.
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
 | One-cycle resets in the cycle after a CTRL.EN write (0 to 2 cycles late), at the epoch tick that takes a pending commit and in the cycle after it, each followed by every register against its reset value (`reset_1cyc_events`) | passes in the simulator and in Verilator with every bound checker bound; with the checkers of the earlier tree it fails on `a_active_loaded`, `a_commit_done_irq` and `a_irq_set_wins` | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 136.1 / 267.9 / 257.3 / 122.3, u_proxy 263.1 / 255.5 / 266.4 / 283.5, u_limit 247.7 / 161.6 / 249.1 / 176.9, u_dvfs 279.9 / 153.0 / 248.7 / 379.0, u_regs 401.4 / 443.0 / 524.3 / 387.1, u_therm 439.8 / 458.7 / 514.4 / 430.3, u_timebase 341.1 / 312.5 / 301.1 / 313.1, u_log 366.0 / 255.8 / 260.1 / 296.8, u_arb 499.1 / 419.3 / 460.2 / 432.4, u_telem 529.3 / 615.4 / 543.4 / 564.2, u_droop 954.5 / 943.5 / 951.2 / 964.9, output ports 512.0 / 730.3 / 562.1 / 601.4 (ps) | at least 0; +100 ps in u_climb | `make synth` |
-| Flops per unit | u_climb 9171, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1461, u_therm 1233, u_arb 1206, u_limit 966, u_droop 525, u_telem 358, u_timebase 59 (28,227 in all) | none given | `make synth` |
-| Enable census against synthesized flops | u_proxy equal; u_limit 3 and u_climb 78 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route | die 50,730 µm², core 49,774 µm², utilization 47.2 %, 169,843 cells, 28,227 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +501.1 ps at WC, hold WNS +17.2 ps at BC; setup +826.8 ps at BC, hold +49.2 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 87: 20 flop to flop, 63 flop to RAM macro, 4 from ports (`paddr` 2, `freq_ack` 1, `rail_valid` 1); 1,484 on `act_count` on an earlier tree, whose ports were timed from a virtual clock | none given | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 143.0 / 142.2 / 156.3 / 156.2, u_proxy 266.4 / 266.6 / 254.7 / 285.5, u_limit 298.5 / 197.0 / 283.2 / 260.6, u_dvfs 168.6 / 249.2 / 111.3 / 210.3, u_regs 476.7 / 418.1 / 445.5 / 437.8, u_therm 329.4 / 470.7 / 470.9 / 457.4, u_timebase 412.3 / 284.3 / 329.1 / 316.9, u_log 300.9 / 417.6 / 415.3 / 318.6, u_arb 565.1 / 434.0 / 283.4 / 323.1, u_telem 537.4 / 510.3 / 589.4 / 601.2, u_droop 1014.5 / 994.8 / 969.6 / 975.9, ports 600.3 / 598.5 / 593.0 / 725.8 ps | positive; u_climb at least +100 ps | `make synth` |
+| Flops per unit | u_climb 9163, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,280 in all) | none given | `make synth` |
+| Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 86 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign twins as a range, 77 to 86) | every difference listed | `make synth` |
+| Layout, whole block, ASAP7, 400 MHz, after route | die 51,145 µm², core 50,160 µm², utilization 47.3 %, 172,289 cells, 28,280 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +490.0 ps at WC, hold WNS +16.9 ps at BC; setup +836.9 ps at BC, hold +45.5 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 83: 30 flop to flop, 52 flop to RAM macro, 1 from the port `freq_ack` | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (12 s), `droop_hysteresis_boundary` (1,942 s), `gls_safe_point` (2,673 s) and `gls_climb_pairs` (3,440 s) pass with no X on any output after reset and no difference from the RTL | every row passes | `make pnr GLS_JOBS=4` |
-| Power after route, flow's default activity, same layout | 19.40 mW at WC, 29.70 mW at BC | none given | `make pnr` |
+| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (3 s), `droop_hysteresis_boundary` (812 s), `gls_safe_point` (1,160 s) and `gls_climb_pairs` (1,424 s) pass with no X on any output after reset and no difference from the RTL | every row passes | `make pnr GLS_JOBS=4` |
+| Power after route, flow's default activity, same layout | 19.20 mW at WC, 29.50 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,291 of 1,326), 97.3 % branches (1,381 of 1,419), every cover point hit | 90 %, every cover point | `make test` |
-| Line, branch and cover-point coverage over every regression row and `dv/seeds.list` (291 rows, 94 of them from a first run on the same build that was stopped and resumed) | 98.6 % lines (1,308 of 1,326), 98.3 % branches (1,395 of 1,419), every one of the 74 cover points hit; expressions 97.5 % (4,300 of 4,411), not gated. 9 rows that pass in the simulator fail in Verilator (see known issues), and their coverage is counted | 90 %, every cover point | `make coverage` |
+| Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 1,815 s of CPU (4,786 s of wall time, sharing two job slots with the other parts) inside the two-core CI run | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores for its first 100 minutes | passes in 130 min 9 s (14,495 s of user CPU against 9,722 s on 8 cores for the previous tree); regression 257 of 263 with the 6 known failures, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47, Verilator rows 74 of 74 with the coverage gate met (6,706 s of CPU) | within 90 minutes | `.ci/run` |
-| RTL size | 16,893 lines in 72 files, plus 4,729 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| RTL size | 17,017 lines in 72 files, plus 4,764 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
@@ -257,32 +259,47 @@ Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
 - The filed reference plant's draws (`climb_draw_*` in
-  `dv/regress_climb.list`) miss the throughput target in 9 of 29 rows, each
-  marked xfail: `memory` (96.09 % at epoch 60, 93.53 % lowest after it),
-  `memory_effic` (9.87 % energy saving against 15 %), `compute_from_effic`,
-  `hetero_from_effic`, `memory_from_effic`, `compute_from_thermal`,
-  `hetero_from_thermal`, `compute_cap_raise` and `random12` (95.62 % lowest
-  after epoch 60). The climber's resting point with the best clusters at a
-  high entry top and the others at F_LO is not mended. The compute and
+  `dv/regress_climb.list`) miss their target in 6 of 29 rows, each marked
+  xfail with its figures. Three causes were found in traces and are not
+  mended. After thermal-only mode, whose arbiter ignores the limiter's
+  ceiling, the ceiling has fallen to about code 12 and rises one code per
+  4 µs in cap-and-climb, so every cluster is left out of about 23 pairs
+  (`compute_from_thermal`, `hetero_from_thermal`). A resting point with four
+  clusters at the top of entry 23 and four at F_LO against all eight at 223
+  is never left, because a crossing down is tested only when every cluster of
+  the top entry steps down (section 14.6.3) and one estimate prices only one
+  neighbouring entry (`hetero_from_effic`). With every cluster at an entry
+  top and the crossing up refused, λ rises by about 50 a pair on a power just
+  over the budget level, and the poorest cluster's step down doubles to F_LO
+  (`random12`, `compute_cap_raise`). `memory_effic` saves 5.40 % of the
+  energy against 15 % and was not worked on. Two attempts were run on
+  scratch copies and not kept: holding the ceiling in thermal-only mode
+  mended both thermal draws but lowered `climb_r20_from_thermal` from 97.68
+  to 94.31 %, and a probe of the entry below after a refused crossing up
+  reached the heterogeneous optimum only after about 60 pairs and lowered
+  five passing random draws below 97 % (95.63 to 96.01 %). The compute and
   heterogeneous draws pass on this plant, so the plant may differ from the
   one on which those draws were reported below 97 %.
-- The existing climber target rows measure one pair at epoch 60, not every
-  pair after it as section 14.12 now states the target.
 - The sequencer's event slots drop an event raised while the slot still
   holds one not yet presented, without a LOG_DROP count (specification,
   section 10.8).
-- The sequencer still takes a `reg_ack` in a command's own pin cycle and a
-  `freq_ack` in a request's first cycle as the answer, a cluster that stays
-  below code 128 after an enable never gets a known VCO code, and a lowering
-  can reach the pin with the old guard after an LL_GUARD_C commit. Mends
-  exist but are not in this tree, because they were not simulated.
-- The limiter's window and current filter now keep 8 fraction bits. This
-  tree was not synthesized or laid out, so the layout, synthesis and
-  gate-level figures above are of the previous tree.
+- A cluster whose VCO code is pinned below 128 after an enable makes it
+  known by a dip of one code and back, two relocks (specification, section
+  10.3). In a climb from low codes the dip moves clusters in the first
+  pairs, and `climb_r21_never_fits` fails for it: its two poorer clusters
+  sit one to two steps below their optimum of 78 in pairs 24 to 26, while
+  the row passes on a scratch copy with the dip switched off. Goals of 1 and
+  2 get no dip and stay pinned. The climbing case of the filed plant with
+  every entry below code 128 has no row.
+- The sequencer decides no increase and no compute lowering in any epoch
+  tick, which costs one cycle an epoch, although only a tick that applies a
+  guard commit needs the hold.
 - `climb_r17_inside_entry` fails on λ's spread only (it passed before the
-  rules of R21 to R28): no rail command in the last 15 pairs and 99.43 %, but
-  λ ramps from 0 to 142 in the last 15 pairs against a band of 62. A trace of
-  the row shows all eight clusters at the entry top from pair 11, where the
+  rules of R21 to R28): no rail command in the last 15 pairs and 98.59 % in
+  the lowest pair after epoch 60, but λ spreads by 132 in the last 15 pairs
+  against a band of 61. It passes with the dip of a pinned VCO code switched
+  off on a scratch copy (λ spread 54 against 85). A trace of the row on an
+  earlier tree shows all eight clusters at the entry top from pair 11, where the
   crossing can never fit and asks nothing, so λ stays at its floor. The power
   then creeps over the budget level with nothing asked, and λ rises by only
   3 to 11 a pair. At pair 22 the limiter's ceiling pulls every cluster to
@@ -290,9 +307,10 @@ weakness found by a test, a review or by reasoning.
   about 20 a pair toward the clusters' own ratio. LAMBDA_SHIFT 4 passed this
   row on an earlier tree but lowered the exchange scenario to 94.84 % and
   `climb_r20_from_thermal` to 89.86 %.
-- `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb 12
+- `climb_r19_cap_cut` fails: after a 20 % cap cut in mid-climb 10
   pair-clusters end more than one step below the new optimum and λ is
-  outside the test's band for 10 pairs (99.12 %), against none. After the
+  outside the test's band for 10 pairs (98.69 % in the lowest pair after
+  epoch 60), against none. After the
   cut the error alternates between a step's cost and an empty pair, whose
   largest ask of 0 returns the shift to full rate. A variant that compared
   the error with the larger of the pair's asks and the asks of the last
@@ -301,11 +319,12 @@ weakness found by a test, a review or by reasoning.
   R25, R27 and the exchange scenario: R19 grew to 23 pair-clusters below
   and 12 pairs late, and the others did not change, so it was not kept.
 - `climb_r27_settled_steps` fails: after a cap cut and a cap raise, each
-  after at least 15 settled pairs, λ is outside its band for 15 and 12 pairs,
+  after at least 15 settled pairs, λ is outside its band for 8 and 12 pairs,
   against none, for the same reason.
 - `climb_r25_knee_member` fails: R21's case with a memory-bound cluster at
   its knee among the six brings the poorer pair down from 143 to its
-  optimum of 80 only by pair 28, 8 pair-clusters away (93.83 %).
+  optimum of 80 only by pair 28, 8 pair-clusters away (96.41 % in the lowest
+  pair after epoch 60).
 - The current side of the crossing fit (review R28) never refuses a crossing
   on its own: H already holds the current term at the present voltage, and
   the room under the current limit at the target voltage is at least that
@@ -383,10 +402,11 @@ weakness found by a test, a review or by reasoning.
   never meeting the gradient or phase pass. Both are checked by assertions
   (`a_budget_operands_zero`, `a_budget_slots_apart`) in simulation only.
 - The census of synthesized flops depends on the gate order of synthesis:
-  the climber's step register (`u_pair.step_next_q`) loses 8 bits at every
-  `SYNTH_SEED` on this tree, and 14 or 16 on earlier trees with the same
-  logic. A change of the climber can therefore move the census by a few
-  flops without a change of the enables.
+  the climber's step register (`u_pair.step_next_q`) loses 8 or 16 sign
+  twins and the gradient slot 3 or 4 twins of the phase slot between runs of
+  the same RTL (16 and 4 at every `SYNTH_SEED` on this tree, 8 and 3 in a
+  run with another thread count), so `syn/flop_census.tsv` gives those rows
+  as ranges. The RTL keeps the redundant bits.
 - At the gate level's speed a row with a commit takes about three quarters
   of an hour to an hour, because the first commit waits for the 100 µs epoch
   set at reset (40,000 cycles), so `gls_safe_point` and `gls_climb_pairs`
