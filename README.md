@@ -201,8 +201,8 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 257 of 263 rows pass; the other 6 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps` and `climb_unit_cross_current`; the 28 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
-| Regression rows in Verilator (`dv/vtest.list`), built with coverage | 74 of 74 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
+| Regression in the simulator | 290 of 303 rows pass; the other 13 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps`, `climb_unit_cross_current` and six `climb_draw_*` rows; the 28 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
+| Regression rows in Verilator (`dv/vtest.list`), built with coverage | 75 of 75 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
 | Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.53 % under) | at most 2 % | `make test` |
@@ -245,9 +245,9 @@ requirements' figures.
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
 | Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (3 s), `droop_hysteresis_boundary` (812 s), `gls_safe_point` (1,160 s) and `gls_climb_pairs` (1,424 s) pass with no X on any output after reset and no difference from the RTL | every row passes | `make pnr GLS_JOBS=4` |
 | Power after route, flow's default activity, same layout | 19.20 mW at WC, 29.50 mW at BC | none given | `make pnr` |
-| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,291 of 1,326), 97.3 % branches (1,381 of 1,419), every cover point hit | 90 %, every cover point | `make test` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,299 of 1,334), 97.3 % branches (1,395 of 1,433), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 1,815 s of CPU (4,786 s of wall time, sharing two job slots with the other parts) inside the two-core CI run | all pass | `make formal` |
+| Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 675 s of CPU and 387 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores for its first 100 minutes | passes in 130 min 9 s (14,495 s of user CPU against 9,722 s on 8 cores for the previous tree); regression 257 of 263 with the 6 known failures, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47, Verilator rows 74 of 74 with the coverage gate met (6,706 s of CPU) | within 90 minutes | `.ci/run` |
