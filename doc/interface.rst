@@ -2627,13 +2627,12 @@ instead of doubling its step. A cap-rule step down doubles like a step up.
 λ is formed from present values and answers within a pair, and a poorer
 cluster that must give its power to a better one otherwise descends by δ a
 pair and needs more pairs than the 60-epoch target leaves. The new *k* is
-clamped to [k_min, k_max], and the cluster's move is
-``m = d·k·δ`` codes with δ = DELTA (0 acts as 1). After a flip or a forced
-step up *h* takes none, and otherwise it takes ``d``, so a cluster that
-turned at a knee resumes at the halved step instead of doubling it at once
-and cycling around the knee. A kept cluster with
-``d = 0``, and every cluster that is not kept, has ``m = 0`` and keeps *k* and
-*h*.
+clamped to [k_min, k_max], and the cluster's move is ``m = d·k·δ`` codes
+with δ = DELTA (0 acts as 1). After a flip or a forced step up *h* takes
+none, and otherwise it takes ``d``, so a cluster that turned at a knee
+resumes at the halved step instead of doubling it at once and cycling around
+the knee. A kept cluster with ``d = 0``, and every cluster that is not kept,
+has ``m = 0`` and keeps *k* and *h*.
 
 Knee floor. Each cluster keeps a knee floor ``K_c`` (0 after a start) and the
 throughput ``T_c`` at the floor code, with a valid bit. A kept cluster whose
