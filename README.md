@@ -203,12 +203,12 @@ requirements' figures.
 | --- | --- | --- | --- |
 | Regression in the simulator | 290 of 303 rows pass; the other 13 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps`, `climb_unit_cross_current` and six `climb_draw_*` rows; the 28 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
 | Regression rows in Verilator (`dv/vtest.list`), built with coverage | 75 of 75 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
-| Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,616 crossings) | 2 cycles | at most 4 | `make test` |
+| Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,681 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
-| Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.53 % under) | at most 2 % | `make test` |
-| Recovery after a cap step (`cap_step`) | 1.26 fast windows, undershoot 3.81 % | 2 fast windows | `make test` |
-| Recovery after a workload step (`workload_step`) | 0.68 fast windows, undershoot 2.74 % | 2 fast windows | `make test` |
-| Recovery after random cap steps (`power_random_*`, five rows) | 0.90 to 1.62 fast windows | 2 fast windows | `make test` |
+| Fast-window power over the cap, steady fixed mode (`cap_steady`) | 0.00 % (mean 2.85 % under) | at most 2 % | `make test` |
+| Recovery after a cap step (`cap_step`) | 1.58 fast windows, undershoot 4.29 % | 2 fast windows | `make test` |
+| Recovery after a workload step (`workload_step`) | 0.56 fast windows, undershoot 2.39 % | 2 fast windows | `make test` |
+| Recovery after random cap steps (`power_random_*`, five rows) | 0.90 to 1.70 fast windows | 2 fast windows | `make test` |
 | Recovery after a raise completes on stale telemetry (`proxy_r12_outstanding_raise`) | 1.22 fast windows, peak 9.49 % over | 2 fast windows | `make test` |
 | Recovery after an unacknowledged raise on stale telemetry (`proxy_stale_ack_timeout`) | 0.00 fast windows, never over the cap | 2 fast windows | `make test` |
 | Slow-window power over a slow limit in fixed mode (`mid_slow_limits_fixed`) | −1.38 % | at most 2 % | `make test` |
@@ -249,7 +249,7 @@ requirements' figures.
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 675 s of CPU and 387 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | not run on this tree; the previous tree passed in 23 min 20 s (9,722 s of user CPU) | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 17 min 20 s (7,628 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines and one reflowed paragraph of the specification | within 30 minutes | `.ci/run` |
 | CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores for its first 100 minutes | passes in 130 min 9 s (14,495 s of user CPU against 9,722 s on 8 cores for the previous tree); regression 257 of 263 with the 6 known failures, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47, Verilator rows 74 of 74 with the coverage gate met (6,706 s of CPU) | within 90 minutes | `.ci/run` |
 | RTL size | 17,017 lines in 72 files, plus 4,764 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
@@ -372,10 +372,6 @@ weakness found by a test, a review or by reasoning.
   proxy, climber and log units, and STATUS, IRQ_STATUS, LAMBDA and CEILING, as
   volatile. Their values are checked by each unit's own tests against its
   model, not by the register model.
-- The sequencer assumes, after an enable, that a clock generator's VCO code is
-  unknown. A cluster whose table top is below 128 then settles one code below
-  its grant (`grant_at_table_top_below_128`), by the rule of the
-  specification, section 10.3.
 - The regulator model at slew 0 moves 0.8 µs per code, about 204 µs from code
   0 to 255. The regulator timeout at the reset values of REG_TMO and
   REG_TMO_CODE allows 0.64 µs per code (173.4 µs over 255 codes), and the
