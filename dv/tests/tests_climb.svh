@@ -785,16 +785,19 @@ task automatic clb_pair_hold(input int target_epoch, input int hold_epoch, outpu
                  tput_low));
 endtask
 
-// Both figures are printed, but only the pairs after the target epoch are
-// held to the target
+// The pair that ends by the target epoch and every later pair are held to
+// the target
 task automatic clb_judge_hold(input string name, input real optimum_tput, input real tput_at,
                               input real tput_low, input int pairs);
   real at_pct;
   real low_pct;
   at_pct  = 100.0 * tput_at / optimum_tput;
   low_pct = 100.0 * tput_low / optimum_tput;
-  $display("METRIC %s_pct %0.2f %% target none", name, at_pct);
+  $display("METRIC %s_pct %0.2f %% target %0.0f", name, at_pct, CLB_OPT_TARGET);
   $display("METRIC %s_low_pct %0.2f %% target %0.0f", name, low_pct, CLB_OPT_TARGET);
+  if (at_pct < CLB_OPT_TARGET) begin
+    error($sformatf("%s: %0.2f%% of the optimum by epoch %0d", name, at_pct, CLB_OPT_EPOCHS));
+  end
   if (pairs == 0) begin
     error($sformatf("%s: no pair ended after epoch %0d", name, CLB_OPT_EPOCHS));
   end else if (low_pct < CLB_OPT_TARGET) begin
