@@ -249,8 +249,8 @@ requirements' figures.
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 675 s of CPU and 387 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 17 min 20 s (7,628 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines and one reflowed paragraph of the specification | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, with `make coverage` on the other six cores for its first 100 minutes | passes in 130 min 9 s (14,495 s of user CPU against 9,722 s on 8 cores for the previous tree); regression 257 of 263 with the 6 known failures, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47, Verilator rows 74 of 74 with the coverage gate met (6,706 s of CPU) | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 17 min 20 s (7,628 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines, one reflowed paragraph of the specification and the restored epoch-60 check of the climber rows | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | passes in 64 min 16 s (7,157 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met (3,484 s of CPU), proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines, one reflowed paragraph of the specification and the restored epoch-60 check of the climber rows | within 90 minutes | `.ci/run` |
 | RTL size | 17,017 lines in 72 files, plus 4,764 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -457,21 +457,18 @@ weakness found by a test, a review or by reasoning.
   because of reset. The log checker's copy of the FIFO RAM is not reset, and
   a pop only reads entries written since the last reset. No property was
   found unsafe and left unfixed.
-- CI on two cores misses its 90-minute budget on this tree and also passes
-  the 120 minutes at which a two-core CI machine stops (130 min 9 s, see the
-  results above). Its user CPU was 14,495 s against 9,722 s for the previous
-  tree on eight cores, and its Verilator part took 6,706 s against 4,677 s,
-  so each job ran slower on the two pinned cores while `make coverage`
-  loaded the other six. How much of the rise is that load and how much is
-  this tree was not measured on an idle machine. Until it is cut, CI will
-  not land on a two-core machine.
+- CI on two cores was measured with the other six cores of the machine
+  idle (64 min 16 s). A two-core machine that shares its cores or memory
+  with other work will take longer; an earlier tree took 130 minutes with
+  `make coverage` on the other six cores.
 - Mutant time limits were not checked against the time each mutant's test
   takes.
-- The RTL is about 16,900 lines in 72 files, within the 16,000 to 20,000 the
+- The RTL is about 17,000 lines in 72 files, within the 16,000 to 20,000 the
   requirements expect as a guide. The largest climber file,
   `lyr_climb_grad`, holds about 580 lines of logic, near the split size.
 - No release is named: `climb_r17_inside_entry`, `climb_r19_cap_cut`,
   `climb_r25_knee_member` and `climb_r27_settled_steps` fail, so λ does not
-  yet settle as the review's cases ask, the current side of R28 is not built
-  as the review's case needs, nine rows fail in Verilator, and CI on two
-  cores takes longer than 90 minutes.
+  yet settle as the review's cases ask, `climb_r21_never_fits` and six draws
+  of the filed plant fail, the current side of R28 is not built as the
+  review's case needs, and nine rows failed in Verilator in the last run of
+  `make coverage`, which was not repeated on this tree.
