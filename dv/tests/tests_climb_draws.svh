@@ -218,28 +218,12 @@ endtask
 task automatic draw_judge(input string name, input draw_optimum_t optimum, input string tag = "");
   real at_tput;
   real low_tput;
-  real at_pct;
-  real low_pct;
   int  pairs;
   clb_worst_pct = -100.0;
   clb_pair_hold(CLB_OPT_EPOCHS, CLB_HOLD_EPOCHS, at_tput, low_tput, pairs);
-  at_pct  = 100.0 * at_tput / optimum.tput;
-  low_pct = 100.0 * low_tput / optimum.tput;
-  $display("METRIC %s%s_pct %0.2f %% target %0.0f", name, tag, at_pct, CLB_OPT_TARGET);
-  $display("METRIC %s%s_low_pct %0.2f %% target %0.0f", name, tag, low_pct, CLB_OPT_TARGET);
   note($sformatf("optimum %0.1f ops/ns at entry %0d, %0.1f W; %0d pairs after epoch %0d",
                  optimum.tput, optimum.entry, optimum.power_w, pairs, CLB_OPT_EPOCHS));
-  if (pairs == 0) begin
-    error("no pair ended after the target epoch");
-  end
-  if (at_pct < CLB_OPT_TARGET) begin
-    error($sformatf("%s%s: %0.2f%% of the optimum by epoch %0d", name, tag, at_pct,
-                    CLB_OPT_EPOCHS));
-  end
-  if (low_pct < CLB_OPT_TARGET) begin
-    error($sformatf("%s%s: a pair after epoch %0d at %0.2f%% of the optimum", name, tag,
-                    CLB_OPT_EPOCHS, low_pct));
-  end
+  clb_judge_hold({name, tag}, optimum.tput, at_tput, low_tput, pairs);
   clb_print_bases(name);
 endtask
 
