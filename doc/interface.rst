@@ -1059,7 +1059,7 @@ and would hold λ up long after the ceiling had met the new cap.
 ---------------------
 
 The ceiling is evaluated once per µs, after that µs's window updates, while
-the controller is enabled. It uses four channels: the three windows with
+the controller is enabled and not in thermal-only mode. It uses four channels: the three windows with
 their limits and guard bands, and the current with ILIMIT, IGUARD, the filter
 value and the latest median current as its sample. For channel *i* with limit
 L, guard G, value y and sample x:
@@ -1098,7 +1098,10 @@ acknowledge, and a ceiling started from that grant would spend its first falls
 above every running clock and leave the power over the cap for several µs.
 
 An inactive ceiling reads 255. The ceiling is inactive while the controller is
-disabled. Activation logs EV_CEIL_ON and release logs EV_CEIL_OFF (section
+disabled and in thermal-only mode, whose grants do not use it (section 10.1).
+A ceiling evaluated there would fall to CEIL_FLOOR against a power that
+nothing limits, and the next mode would start with every cluster held at the
+floor. Activation logs EV_CEIL_ON and release logs EV_CEIL_OFF (section
 15.4).
 
 A fall sets the ceiling to max(CEIL_FLOOR, b − step), where b is the present
@@ -1114,9 +1117,9 @@ what the cap needs. The rise count
 restarts whenever a channel is over, and at every rise. A rise that waits for
 the samples keeps its count, so it is taken at the first µs with every sample
 at most L − G. RISE_US of 0 acts as 1. The overshoots
-are tracked only while enabled, are cleared while disabled, and include the
-present µs. Disabling with the
-ceiling active releases it.
+are tracked only while the ceiling is evaluated, are cleared otherwise, and
+include the present µs. A disable, or a commit of thermal-only mode, releases
+an active ceiling at once.
 
 The table below gives the limiter's latencies, with V the cycle of the
 telemetry power valid and E the cycle of an epoch tick.
@@ -1253,10 +1256,13 @@ code of a request for q is:
   in 0 to 3 (a hop),
 - q when V is known and no such k exists (a relock),
 - q when V is unknown and q ≥ 128,
-- q when V is pinned at p ≥ 3 and q = p − 1,
+- q when V is pinned at p, q ≠ p, and neither q = p >> k nor q >> k = p for
+  any k in 1 to 3,
 - q + 1 when V is unknown otherwise.
 
-No hop can reach q in the third and fourth case. At the acknowledge of a
+No hop can reach q in the third and fourth case. In the fourth, every code
+strictly between p >> 1 and 2p but p itself is such a q, so the first climber
+move from a pinned code is normally a relock. At the acknowledge of a
 relock or of a request in the third or fourth case, V becomes q and known. At
 the acknowledge of a request in the last case, V becomes pinned at q.
 
@@ -1293,12 +1299,16 @@ the cycle of an epoch tick no increase is requested and no compute lowering
 is issued. From the next cycle the lookups use the new guard.
 
 A channel with no fault, an idle handshake and V pinned at F, outside the
-safe point, whose goal T equals F and is from 3 to 127, makes a dip: it
+safe point, in fixed or thermal-only mode, whose goal T equals F and is from 3
+to 127, makes a dip: it
 requests T − 1 when an increase to T with effective code T would be allowed
 now, and then requests T as an increase. Both are relocks, so V is known at
 the second acknowledge. The held code F + 1 is covered by the compute target,
 so the dip can start once the compute rail has settled there, unless no
-compute entry is usable. Goals of 1 and 2 get no dip.
+compute entry is usable. Goals of 1 and 2 get no dip. In cap-and-climb and
+energy-efficiency modes no channel dips, because a dip would move a cluster
+inside a climber pair. The climber's own moves make V known there, and a
+cluster that the climber never moves keeps V pinned.
 
 The decrease that follows a hop is a relock, so repeated hops by 3 cannot
 loop when no shift fits the grant.
@@ -1922,7 +1932,8 @@ Reset                                                 Every state is cleared, ev
 ----------------------
 
 In thermal-only mode the arbiter grants each cluster the lower of FMAX and
-its protective ceilings without the limiter ceiling (section 10.1). The
+its protective ceilings without the limiter ceiling (section 10.1), and the
+limiter's ceiling is inactive (section 9.4). The
 thermal ceiling then sets the operating point on its own, and this unit
 behaves exactly as in the other modes.
 
