@@ -351,7 +351,7 @@ Offset      Name                 Type  Content
 0x1A4       THERM_CFG            SH    Hysteresis, step, trip code, trip count
 0x1A8       THERM_TIME           SH    Step interval, sensor staleness
 0x1AC       THERM_FLOOR          SH    Thermal ceiling floor
-0x1B0       PROXY_VMAP           SH    Voltage map while stale
+0x1B0       PROXY_VMAP           SH    Voltage map of the stale path and of the climber's rail estimates
 0x1B4       PROXY_CAL            SH    Calibration interval and step
 0x1B8       PROXY_SCALE_RANGE    SH    Calibration scale bounds
 0x1BC       PROXY_BASE           SH    Base power of the rail estimate
@@ -958,7 +958,7 @@ samples, where s is SHIFTi clamped to 0 to 10, it takes the mean
 d ≥ 0, else ``Y ← Y − q``.
 
 The window value is ``y = Y >> 8``, the integer part. WINDOWi shows y, and the
-headroom and the ceiling use y. Because q is rounded up and never exceeds |d|,
+headroom and the ceiling use y. Because q is rounded up and never exceeds ``|d|``,
 Y never passes 256 × m and reaches it exactly under a steady mean when ALPHAi
 is not 0, so y then equals m.
 
@@ -3355,7 +3355,9 @@ plant. SETTLE_US must cover the computation (section 14.8) and the slowest
 transition, a rail raise across the largest step plus a relock, or the pairs
 that follow a crossing are left out. The set assumes epochs of 10 µs,
 CYCLES_PER_US at 400, PHASE_THR at its reset value and the fast window's reset
-time constant (ALPHA0 and the shift of window 0 at their reset values).
+time constant (ALPHA0 and the shift of window 0 at their reset values). The
+set also assumes PROXY_VMAP and the leakage table programmed for the chip's
+regulator and clusters.
 
 15 Log
 ======

@@ -115,9 +115,10 @@ in [formal/README.rst](formal/README.rst).
   read-modify-write, per-rail residency in flops, 48-bit energy accumulators
   with a snapshot on the low-word read, and a 128-entry event FIFO in a
   128×64 RAM fed by four-deep per-source event queues served in turn. The
-  register file and the thermal, droop and sequencer units hold an event
-  until the log takes it, only a full queue drops and counts, and the queues
-  take nothing while the log is in reset. A CTRL write waits while an event
+  register file and the thermal and droop units hold an event until the log
+  takes it, and only a full queue drops and counts. A sequencer event raised
+  while its slot still holds one not yet presented is dropped uncounted.
+  The queues take nothing while the log is in reset. A CTRL write waits while an event
   of the register file waits for the log.
 - Arithmetic units (proxy, limiter, climber) hold their register enables low
   between events, measured by an enable census in each bound checker.
@@ -277,9 +278,7 @@ weakness found by a test, a review or by reasoning.
   mended both thermal draws but lowered `climb_r20_from_thermal` from 97.68
   to 94.31 %, and a probe of the entry below after a refused crossing up
   reached the heterogeneous optimum only after about 60 pairs and lowered
-  five passing random draws below 97 % (95.63 to 96.01 %). The compute and
-  heterogeneous draws pass on this plant, so the plant may differ from the
-  one on which those draws were reported below 97 %.
+  five passing random draws below 97 % (95.63 to 96.01 %).
 - The sequencer's event slots drop an event raised while the slot still
   holds one not yet presented, without a LOG_DROP count (specification,
   section 10.8).
