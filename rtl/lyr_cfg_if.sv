@@ -40,7 +40,7 @@ interface lyr_cfg_if;
 
   modport timebase (input time_cfg);
   modport telem    (input enable, telem_cfg);
-  modport limit    (input enable, commit, limit_cfg, vf);
+  modport limit    (input enable, commit, limit_cfg, arb_cfg, vf);
   modport arb      (input enable, arb_cfg, vf, safe);
   modport dvfs     (input enable, safe_req, fault_clear, table_write, dvfs_cfg, arb_cfg, vf, safe);
   modport droop    (input enable, droop_cfg);

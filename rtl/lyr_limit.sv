@@ -24,8 +24,11 @@ module lyr_limit
   // Inputs
   // ==========================================================================
   logic enabled;
+  logic ceil_enabled;
 
-  assign enabled = cfg.enable;
+  // The ceiling sits out thermal-only mode, whose grants never use it
+  assign enabled      = cfg.enable;
+  assign ceil_enabled = cfg.enable && (cfg.arb_cfg.mode != MODE_THERMAL);
 
   // --------------------------------------------------------------------------
   // Proxy estimate
@@ -167,8 +170,8 @@ module lyr_limit
 
   assign en_over = (phase_q == PH_OVER);
   assign overshoot_clear = release_now ||
-                           (!enabled && ((overshoot_q != '0) || (iovershoot_q != '0)));
-  assign en_overshoot = (en_over && enabled) || overshoot_clear;
+                           (!ceil_enabled && ((overshoot_q != '0) || (iovershoot_q != '0)));
+  assign en_overshoot = (en_over && ceil_enabled) || overshoot_clear;
 
   assign first_ge_second = (yl_q[WIN_FAST] >= yl_q[WIN_MID]);
   assign first_ge_third = (yl_q[WIN_FAST] >= yl_q[WIN_SLOW]);
@@ -200,7 +203,8 @@ module lyr_limit
   // Overshoot of the present excursion, never below 0. It restarts whenever
   // the channel is not over, so that an old cap step does not keep the margin
   // wide and the ceiling cycling far below the limit in steady running. It is
-  // held at 0 while disabled, because excursions then go unseen.
+  // held at 0 while the ceiling is not evaluated, because excursions then go
+  // unseen.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overshoot_q  <= '0;
@@ -260,7 +264,7 @@ module lyr_limit
   lyr_limit_ceiling u_ceiling (
       .clk            (clk),
       .rst_n          (rst_n),
-      .enabled        (enabled),
+      .ceil_enabled   (ceil_enabled),
       .phase          (phase_q),
       .total          (total_q),
       .i_snap         (i_snap_q),

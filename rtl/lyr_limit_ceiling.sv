@@ -8,7 +8,7 @@ module lyr_limit_ceiling
 (
     input logic   clk,
     input logic   rst_n,
-    input logic   enabled,
+    input logic   ceil_enabled,
     input phase_t phase,
 
     // Samples and channel tests of the microsecond
@@ -175,8 +175,8 @@ module lyr_limit_ceiling
   fcode_t              kept_code;
   logic                activate_now;
 
-  assign en_ceil_eval = (phase == PH_CEIL) && enabled;
-  assign en_ceiling = en_ceil_eval || (!enabled && ceil_active_q);
+  assign en_ceil_eval = (phase == PH_CEIL) && ceil_enabled;
+  assign en_ceiling = en_ceil_eval || (!ceil_enabled && ceil_active_q);
 
   assign rise_last = (ceil_rise_us == '0) ? RISE_W'(0) : ceil_rise_us - RISE_W'(1);
   assign rise_due = (rise_count_q >= rise_last);
@@ -190,8 +190,8 @@ module lyr_limit_ceiling
   assign activate_now = en_ceil_eval && any_hot_q && !ceil_active_q;
   assign fall_now = en_ceil_eval && any_hot_q && (fall_due || !ceil_active_q);
   assign release_now  = ceil_active_q &&
-                        (!enabled || (en_ceil_eval && !any_over_q && rise_due &&
-                                      (ceiling_q >= grant_max)));
+                        (!ceil_enabled || (en_ceil_eval && !any_over_q && rise_due &&
+                                           (ceiling_q >= grant_max)));
 
   // A due rise waits while a sample is above its guard band, because the
   // windows lag the power and would let the ceiling climb past the cap. A

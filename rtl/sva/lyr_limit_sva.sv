@@ -9,6 +9,7 @@ module lyr_limit_sva
     input logic                           clk,
     input logic                           rst_n,
     input logic                           enable,
+    input mode_e                          mode,
     input logic                           commit,
     input logic                           pwr_valid,
     input logic    [            3:0]      phase,
@@ -262,13 +263,17 @@ module lyr_limit_sva
   // Microseconds between ceiling falls
   localparam logic [3:0] PHASE_CEIL = 4'd14;
 
+  logic ceil_on;
+
+  assign ceil_on = enable && (mode != MODE_THERMAL);
+
   int unsigned evals_since_fall;
   fcode_t      ceiling_prev;
   logic        active_prev;
   logic        ceil_eval;
   logic        fell;
 
-  assign ceil_eval = enable && (phase == PHASE_CEIL);
+  assign ceil_eval = ceil_on && (phase == PHASE_CEIL);
   assign fell      = ceil_active && active_prev && (ceiling < ceiling_prev);
 
   always_ff @(posedge clk) begin
@@ -315,6 +320,14 @@ module lyr_limit_sva
   ) |-> !ceil_active)
   else $error("ceiling active while disabled");
 
+  a_thermal_only_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ($past(
+      mode
+  ) == MODE_THERMAL) |-> (!ceil_active && (ceiling == FCODE_NONE)))
+  else $error("ceiling %0d active %0b in thermal-only mode", ceiling, ceil_active);
+
   a_disabled_lambda :
   assert property (@(posedge clk) disable iff (!rst_n) ($past(
       rst_n
@@ -355,13 +368,13 @@ module lyr_limit_sva
                                             : ((lambda >= tick_min) && (lambda <= tick_max))))
   else $error("lambda %0d outside [%0d, %0d] of its tick", lambda, tick_min, tick_max);
 
-  a_overshoot_disabled :
+  a_overshoot_unevaluated :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && $past(
-      !enable
+      !ceil_on
   ) |-> ((overshoot == '0) && (iovershoot == '0)))
-  else $error("overshoot kept while disabled");
+  else $error("overshoot kept while the ceiling is not evaluated");
 
   a_restart_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -513,7 +526,7 @@ module lyr_limit_sva
 
   c_ceiling_off :
   cover property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && enable && $fell(ceil_active));
+    $past(rst_n) && $past(ceil_on) && $fell(ceil_active));
 
   c_fall_spaced :
   cover property (@(posedge clk) disable iff (!rst_n) fell && (evals_since_fall > 1));
@@ -556,6 +569,7 @@ bind lyr_limit lyr_limit_sva u_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .enable         (cfg.enable),
+    .mode           (cfg.arb_cfg.mode),
     .commit         (cfg.commit),
     .pwr_valid      (telem.pwr_valid),
     .phase          (phase_q),
