@@ -6,6 +6,7 @@
 // Configuration seen by telemetry and the limiter
 // ----------------------------------------------------------------------------
 class power_config;
+  int mode;
   int gain         [2];
   int stale_us;
   int oc_fcode;
@@ -29,6 +30,7 @@ class power_config;
 
   // Register reset values
   function new();
+    mode       = 0;
     gain[0]    = 'h4000;
     gain[1]    = 'h4000;
     stale_us   = 'h4;
@@ -61,6 +63,7 @@ class power_config;
   function power_config copy();
     power_config other;
     other              = new();
+    other.mode         = mode;
     other.gain         = gain;
     other.stale_us     = stale_us;
     other.oc_fcode     = oc_fcode;
@@ -132,6 +135,7 @@ class power_model;
   localparam int HELD_DELAY = 13;
   localparam int FRACTION_BITS = 8;
   localparam int COUNT_MAX = 255;
+  localparam int MODE_THERMAL_ONLY = 3;
 
   power_config cfg;
   power_config staged;
@@ -226,6 +230,8 @@ class power_model;
   int          since_fall;
   int          activations;
   int          releases;
+  int          on_ceiling;
+  int          off_ceiling;
 
   // Overcurrent ceiling
   bit          oc_reg         [2];
@@ -289,6 +295,8 @@ class power_model;
     since_fall     = 0;
     activations    = 0;
     releases       = 0;
+    on_ceiling     = NO_LIMIT;
+    off_ceiling    = NO_LIMIT;
     fell           = 1'b0;
     power_due      = 1'b0;
     total_pwr      = 0;
@@ -319,6 +327,11 @@ class power_model;
   function void stage(power_config next);
     staged         = next.copy();
     commit_waiting = 1'b1;
+  endfunction
+
+  // Thermal-only grants do not use the ceiling, so it is left idle there
+  function bit ceiling_evaluated();
+    return enabled && cfg.mode != MODE_THERMAL_ONLY;
   endfunction
 
   function void set_enabled(bit value);
@@ -414,6 +427,9 @@ class power_model;
       commit_waiting    = 1'b0;
       history_clear_due = 1'b1;
       restart_windows();
+      if (!ceiling_evaluated()) begin
+        release_ceiling();
+      end
     end
 
     for (int r = 0; r < 2; r++) begin
@@ -664,7 +680,7 @@ class power_model;
       end
       over[n] = value > limit_value - guard_value;
 
-      if (!enabled || !over[n]) begin
+      if (!ceiling_evaluated() || !over[n]) begin
         overshoot[n] = 0;
       end else if (value - limit_value > overshoot[n]) begin
         overshoot[n] = value - limit_value;
@@ -711,6 +727,7 @@ class power_model;
   function void release_ceiling();
     if (ceil_active) begin
       releases++;
+      off_ceiling = ceiling;
     end
     ceil_active = 1'b0;
     ceiling     = NO_LIMIT;
@@ -734,7 +751,7 @@ class power_model;
     fall_limit = (cfg.fall_us == 0) ? 1 : cfg.fall_us;
     fell       = 1'b0;
 
-    if (!enabled) begin
+    if (!ceiling_evaluated()) begin
       release_ceiling();
       rise_count = 0;
       return;
@@ -755,6 +772,7 @@ class power_model;
       end
       if (!ceil_active) begin
         activations++;
+        on_ceiling = next;
       end
       fell        = !ceil_active || next < ceiling;
       ceiling     = next;
