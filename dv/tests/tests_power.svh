@@ -60,6 +60,7 @@ int     pwr_mismatches;
 longint pwr_commit_cycle;
 bit     pwr_lambda_every_cycle;
 int     pwr_lambda_seen;
+int     pwr_mode_shadow;
 event   pwr_us_done;
 
 initial begin
@@ -84,6 +85,7 @@ initial begin
   pwr_commit_cycle     = -1;
   pwr_lambda_every_cycle = 1'b0;
   pwr_lambda_seen        = 0;
+  pwr_mode_shadow        = 0;
 end
 
 // While the compute rail is stale the limiter takes the proxy's rail
@@ -221,6 +223,7 @@ always @(posedge clk) begin
     pwr_model.reset();
     pwr_compare_wait = 0;
     pwr_since_tick   = 0;
+    pwr_mode_shadow  = 0;
   end else begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       v_code[r] = int'(rail_v[r]);
@@ -250,6 +253,16 @@ always @(posedge clk) begin
       pwr_mismatch($sformatf("lambda %0d in cycle %0d, model %0d", u_dut.limit_bus.lambda,
                              cycle_count, pwr_model.lambda));
     end
+    // The mode comes from the MODE writes on the bus, so that every staged
+    // commit carries the mode that the controller will load
+    if (pwr_model.commit_waiting) begin
+      pwr_model.staged.mode = pwr_mode_shadow;
+    end
+    if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pwrite === 1'b1 &&
+        apb.pready === 1'b1 && apb.paddr == ADDR_MODE && apb.pstrb[0] === 1'b1) begin
+      pwr_mode_shadow = int'(apb.pwdata[1:0]);
+    end
+
     commit_before = pwr_model.commit_waiting;
     pwr_model.highest_held = pwr_highest_held();
     pwr_model.climbing     = (u_dut.climb_bus.running === 1'b1);
@@ -423,16 +436,18 @@ function automatic void pwr_arb_config(input vf_table_t table_value, input int f
 endfunction
 
 // Fixed mode at a point above what the cap allows, so the ceiling does the work
-task automatic pwr_setup(input string scenario, input int fixed_code = PWR_FIXED_CODE);
+task automatic pwr_setup(input string scenario, input int fixed_code = PWR_FIXED_CODE,
+                         input int mode = MODE_FIXED);
   load_scenario(scenario);
   set_max_cycles(longint'(u_plant.scenario_real("run_us", 4000.0)) * CYCLES_PER_US);
   pwr_align_samples();
 
   program_vf_tables(default_vf_table(), default_vf_table());
   pwr_arb_config(default_vf_table(), fixed_code);
+  pwr_arb_cfg.mode = mode;
   set_safe(FCODE_W'(PWR_SAFE_FCODE), VCODE_W'(PWR_SAFE_VCODE), VCODE_W'(PWR_SAFE_VCODE));
 
-  apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(MODE_FIXED));
+  apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(mode));
   apb_write_ok(ADDR_TIMEBASE, (32'(PWR_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
                               (32'(CYCLES_PER_US) << TIMEBASE_CPU_LSB));
   apb_write_ok(ADDR_FIXED0, {4{8'(fixed_code)}});
@@ -2183,6 +2198,209 @@ task automatic test_telem_reset_lengths();
 endtask
 
 // ============================================================================
+// Limiter ceiling in thermal-only mode
+// ============================================================================
+localparam int unsigned PWR_LIMIT_SOURCE = 3;
+localparam int unsigned PWR_CEIL_LATENCY = 15;
+localparam int unsigned PWR_IDLE_US      = 400;
+localparam int unsigned PWR_LOG_MAX      = 256;
+localparam real         PWR_WELL_OVER    = 1.10;
+
+// A new mode reaches the controller and the model at the same commit
+task automatic pwr_commit_mode(input int mode);
+  apb_write_ok(ADDR_MODE, PWR_MODE_DROOP_BITS | 32'(mode));
+  pwr_model.stage(pwr_cfg);
+  apb_write_ok(ADDR_COMMIT, 32'h1 << COMMIT_PENDING);
+  do @(posedge clk); while (pwr_model.commit_waiting);
+  pwr_arb_cfg.mode = mode;
+endtask
+
+// Pops every log entry, high word above low word
+task automatic pwr_read_log(output logic [63:0] entries[$]);
+  logic [31:0] count;
+  logic [31:0] low;
+  logic [31:0] high;
+  entries.delete();
+  apb_read_ok(ADDR_LOG_FIFO_COUNT, count);
+  while (count[7:0] != 0 && entries.size() < PWR_LOG_MAX) begin
+    apb_read_ok(ADDR_LOG_FIFO_LOW, low);
+    apb_read_ok(ADDR_LOG_FIFO_HIGH, high);
+    entries.push_back({high, low});
+    apb_read_ok(ADDR_LOG_FIFO_COUNT, count);
+  end
+endtask
+
+function automatic int pwr_count_events(input logic [63:0] entries[$], input logic [7:0] code);
+  int found;
+  found = 0;
+  foreach (entries[k]) begin
+    if (entries[k][31:28] == 4'(PWR_LIMIT_SOURCE) && entries[k][27:20] == code) found++;
+  end
+  return found;
+endfunction
+
+// First limiter entry of a code; 0 when there is none
+function automatic logic [63:0] pwr_first_event(input logic [63:0] entries[$],
+                                                input logic [7:0] code);
+  foreach (entries[k]) begin
+    if (entries[k][31:28] == 4'(PWR_LIMIT_SOURCE) && entries[k][27:20] == code) begin
+      return entries[k];
+    end
+  end
+  return '0;
+endfunction
+
+task automatic pwr_expect_event(input logic [63:0] entries[$], input logic [7:0] code,
+                                input string name, input int data, input logic [31:0] stamp);
+  logic [63:0] entry;
+  entry = pwr_first_event(entries, code);
+  if (entry == '0) begin
+    error($sformatf("no %s in the log", name));
+  end else if (entry[19:0] != {4'h0, 16'(data)} || entry[63:32] != stamp) begin
+    error($sformatf("%s logged with INDEX %0d DATA %0d at %0d us, expected DATA %0d at %0d us",
+                    name, entry[19:16], entry[15:0], entry[63:32], data, stamp));
+  end
+endtask
+
+// Thermal-only mode at the table top with the fast window well over LIMIT0.
+// The ceiling stays idle. Fixed mode at the same top then starts it from the
+// highest held code in the first microsecond, and the ceiling alone brings
+// the window under the cap.
+task automatic test_thermal_only_ceiling_idle();
+  logic [63:0] entries [$];
+  logic [31:0] ceiling;
+  logic [31:0] stamp;
+  int          limit;
+  int          over_us;
+  int          recovery_us;
+  int          started;
+
+  apb_write_ok(ADDR_LOG_CFG, 32'h1 << PWR_LIMIT_SOURCE);
+  pwr_setup("dv/tests/cases/pwr_thermal.scn", 255, MODE_THERMAL);
+  limit = pwr_model.cfg.limit[WIN_FAST];
+
+  // Thermal-only
+  over_us = 0;
+  for (int n = 1; n <= PWR_IDLE_US; n++) begin
+    @(pwr_us_done);
+    if (pwr_model.window[WIN_FAST] > limit) over_us++;
+    if (n % 50 == 0) pwr_expect_ceiling(1'b0, $sformatf("thermal-only, %0d us", n));
+  end
+  note($sformatf("thermal-only: fast window over LIMIT0 %0d for %0d us, window %0d, total %0d",
+                 limit, over_us, pwr_model.window[WIN_FAST], pwr_model.total_pwr));
+  if (over_us < PWR_IDLE_US / 2 ||
+      real'(pwr_model.window[WIN_FAST]) < PWR_WELL_OVER * real'(limit)) begin
+    error("fast window not well over LIMIT0 in thermal-only mode");
+  end
+  pwr_read_log(entries);
+  if (pwr_count_events(entries, EV_CEIL_ON) != 0 || pwr_count_events(entries, EV_CEIL_OFF) != 0)
+  begin
+    error($sformatf("%0d EV_CEIL_ON and %0d EV_CEIL_OFF logged in thermal-only mode",
+                    pwr_count_events(entries, EV_CEIL_ON), pwr_count_events(entries, EV_CEIL_OFF)));
+  end
+
+  // Fixed mode, first microsecond. Every cluster holds the top, and the
+  // excess is far past a full step.
+  started = pwr_model.activations;
+  pwr_commit_mode(MODE_FIXED);
+  apb_read_ok(ADDR_TIMESTAMP, stamp);
+  @(pwr_us_done);
+  if (pwr_model.activations != started + 1) begin
+    error("model ceiling not started in the first microsecond of fixed mode");
+  end else if (pwr_model.on_ceiling != pwr_arb_cfg.table_top() - pwr_cfg.step_max) begin
+    error($sformatf("model ceiling started at %0d, expected the table top %0d less %0d",
+                    pwr_model.on_ceiling, pwr_arb_cfg.table_top(), pwr_cfg.step_max));
+  end
+  apb_read_ok(ADDR_CEILING, ceiling);
+  if (!ceiling[8] || ceiling[7:0] != 8'(pwr_model.on_ceiling)) begin
+    error($sformatf("first microsecond of fixed mode: CEILING 0x%08h, expected %0d active",
+                    ceiling, pwr_model.on_ceiling));
+  end
+
+  // Back under the cap
+  recovery_us = (pwr_model.window[WIN_FAST] <= limit) ? 1 : -1;
+  for (int n = 2; n <= 8 * PWR_FAST_TAU_US && recovery_us < 0; n++) begin
+    @(pwr_us_done);
+    if (pwr_model.window[WIN_FAST] <= limit) recovery_us = n;
+  end
+  if (recovery_us < 0) begin
+    error($sformatf("fast window not under the cap %0d us into fixed mode",
+                    8 * PWR_FAST_TAU_US));
+    recovery_us = 8 * PWR_FAST_TAU_US;
+  end
+  $display("METRIC thermal_exit_recovery_windows %0.2f windows target %0.0f",
+           real'(recovery_us) / real'(PWR_FAST_TAU_US), PWR_RECOVERY_LIMIT);
+  if (real'(recovery_us) > PWR_RECOVERY_LIMIT * real'(PWR_FAST_TAU_US)) begin
+    error($sformatf("back under the cap %0d us into fixed mode, more than two fast windows",
+                    recovery_us));
+  end
+
+  pwr_wait_us(100);
+  pwr_read_log(entries);
+  pwr_expect_event(entries, EV_CEIL_ON, "EV_CEIL_ON", pwr_model.on_ceiling, stamp);
+  if (pwr_count_events(entries, EV_CEIL_ON) != pwr_model.activations - started ||
+      pwr_count_events(entries, EV_CEIL_OFF) != pwr_model.releases) begin
+    error($sformatf("%0d EV_CEIL_ON and %0d EV_CEIL_OFF in fixed mode, model %0d and %0d",
+                    pwr_count_events(entries, EV_CEIL_ON), pwr_count_events(entries, EV_CEIL_OFF),
+                    pwr_model.activations - started, pwr_model.releases));
+  end
+  pwr_finish_checks(PWR_IDLE_US + 100);
+endtask
+
+// Fixed mode with the ceiling holding the cap, then a commit of thermal-only
+// mode. The release is read before the next ceiling update could make it.
+task automatic test_thermal_only_commit_releases();
+  logic [63:0] entries [$];
+  logic [31:0] stamp;
+  longint      deadline;
+  int          limit;
+  int          releases;
+
+  apb_write_ok(ADDR_LOG_CFG, 32'h1 << PWR_LIMIT_SOURCE);
+  pwr_setup("dv/tests/cases/pwr_cap.scn");
+  limit = pwr_model.cfg.limit[WIN_FAST];
+  pwr_wait_ceiling(1'b1, 400);
+  pwr_wait_us(100);
+  pwr_expect_ceiling(1'b1, "fixed mode under LIMIT0");
+  pwr_read_log(entries);
+  if (pwr_count_events(entries, EV_CEIL_ON) == 0) error("no EV_CEIL_ON in fixed mode");
+
+  // Commit of thermal-only
+  releases = pwr_model.releases;
+  pwr_commit_mode(MODE_THERMAL);
+  deadline = pwr_commit_cycle + PWR_VALID_LATENCY + PWR_CEIL_LATENCY;
+  apb_read_ok(ADDR_TIMESTAMP, stamp);
+  wait_cycles(2);
+  pwr_expect_ceiling(1'b0, "just after the commit of thermal-only mode");
+  if (cycle_count >= deadline) begin
+    error($sformatf("release read %0d cycles after the commit, too late to tell",
+                    cycle_count - pwr_commit_cycle));
+  end
+  if (pwr_model.releases != releases + 1) begin
+    error("model ceiling not released at the commit of thermal-only mode");
+  end
+
+  // Stays idle
+  for (int n = 1; n <= PWR_IDLE_US; n++) begin
+    @(pwr_us_done);
+    if (n % 50 == 0) pwr_expect_ceiling(1'b0, $sformatf("thermal-only, %0d us", n));
+  end
+  note($sformatf("thermal-only: fast window %0d, LIMIT0 %0d", pwr_model.window[WIN_FAST],
+                 limit));
+  if (real'(pwr_model.window[WIN_FAST]) < PWR_WELL_OVER * real'(limit)) begin
+    error("fast window not well over LIMIT0 in thermal-only mode");
+  end
+  pwr_read_log(entries);
+  pwr_expect_event(entries, EV_CEIL_OFF, "EV_CEIL_OFF", pwr_model.off_ceiling, stamp);
+  if (pwr_count_events(entries, EV_CEIL_OFF) != 1 || pwr_count_events(entries, EV_CEIL_ON) != 0)
+  begin
+    error($sformatf("%0d EV_CEIL_OFF and %0d EV_CEIL_ON from the commit on, expected 1 and 0",
+                    pwr_count_events(entries, EV_CEIL_OFF), pwr_count_events(entries, EV_CEIL_ON)));
+  end
+  pwr_finish_checks(PWR_IDLE_US + 100);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_power_test(input string name, output bit found);
@@ -2210,6 +2428,8 @@ task automatic run_power_test(input string name, output bit found);
     "telem_snapshot_edge":           test_telem_snapshot_edge();
     "limit_margin_in_guard_band":    test_limit_margin_in_guard_band();
     "telem_reset_lengths":           test_telem_reset_lengths();
+    "thermal_only_ceiling_idle":     test_thermal_only_ceiling_idle();
+    "thermal_only_commit_releases":  test_thermal_only_commit_releases();
     default: begin
       if (name.len() > 13 && name.substr(0, 12) == "power_random_") begin
         seed = name.substr(13, name.len() - 1).atoi();
