@@ -238,8 +238,13 @@ module lyr_dvfs
   // any compute lowering that is ready to go or waiting for the clusters,
   // and none is decided in an epoch tick.
   logic raise_en;
+  logic dip_mode;
 
   assign raise_en = fmax_floor_current && !lower_pending[RAIL_COMPUTE] && !tick.epoch_tick;
+
+  // A dip would move a cluster inside a climber pair, so only the modes
+  // without the climber dip
+  assign dip_mode = (cfg.arb_cfg.mode == MODE_FIXED) || (cfg.arb_cfg.mode == MODE_THERMAL);
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_clk
     fcode_t channel_grant;
@@ -262,7 +267,7 @@ module lyr_dvfs
         .issue_en     (issue_en),
         .ack_en       (ack_en),
         .raise_en     (raise_en),
-        .dip_en       (!safe_select[c]),
+        .dip_en       (dip_mode && !safe_select[c]),
         .fmax_floor   (fmax_floor),
         .top_fcode    (top_fcode),
         .fault_clear  (cfg.fault_clear),

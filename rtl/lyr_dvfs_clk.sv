@@ -119,7 +119,8 @@ module lyr_dvfs_clk
   logic   [MAX_HOP_SHIFT:0] below_match;
   logic   [MAX_HOP_SHIFT:0] grant_pick;
   logic   [MAX_HOP_SHIFT:0] below_pick;
-  logic                     pin_down_ok;
+  logic   [MAX_HOP_SHIFT:0] grant_near_pin;
+  logic   [MAX_HOP_SHIFT:0] below_near_pin;
   logic                     grant_pinned;
   logic                     below_pinned;
   logic                     grant_above_top;
@@ -131,10 +132,30 @@ module lyr_dvfs_clk
   assign floor_next  = {1'b0, fmax_floor} + wide_t'(1);
   assign f_next      = {1'b0, f_q} + wide_t'(1);
 
-  // From a VCO code pinned at F no hop reaches F - 1
-  assign pin_down_ok  = pinned_q && (f_q >= fcode_t'(3));
-  assign grant_pinned = pin_down_ok && (grant == f_q - fcode_t'(1));
-  assign below_pinned = pin_down_ok && (grant == f_q);
+  // A VCO code pinned at F relocks exactly to any code other than F, a shift
+  // of F, or a code whose shift is F. The code below the grant is matched
+  // through the grant and registered values plus one, which keeps the
+  // decrement off these compares.
+  wide_t [MAX_HOP_SHIFT:0] pin_floor_next;
+  logic  [MAX_HOP_SHIFT:0] grant_low_zero;
+
+  always_comb begin
+    for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
+      pin_floor_next[k] = {1'b0, f_q >> k} + wide_t'(1);
+      grant_low_zero[k] = (grant & ((8'd1 << k) - 8'd1)) == '0;
+    end
+    grant_near_pin[0] = grant == f_q;
+    below_near_pin[0] = grant_wide == f_next;
+    for (int k = 1; k <= MAX_HOP_SHIFT; k++) begin
+      grant_near_pin[k] = (grant == (f_q >> k)) || ((grant >> k) == f_q);
+      below_near_pin[k] = (grant_wide == pin_floor_next[k]) ||
+                          (((grant >> k) == f_q) && !grant_low_zero[k]) ||
+                          (((grant_wide >> k) == f_next) && grant_low_zero[k]);
+    end
+  end
+
+  assign grant_pinned = pinned_q && (grant_near_pin == '0);
+  assign below_pinned = pinned_q && (below_near_pin == '0);
 
   always_comb begin
     for (int k = 0; k <= MAX_HOP_SHIFT; k++) begin
