@@ -12,6 +12,7 @@ voltage_first_c4 voltage_first
 voltage_first_c5 voltage_first
 voltage_first_c6 voltage_first
 voltage_first_c7 voltage_first
+request_effective
 code_stable
 request_after_ack
 second_code
@@ -21,6 +22,8 @@ one_in_flight: mode prove
 one_in_flight: depth 4
 voltage_first: mode prove
 voltage_first: depth 3
+request_effective: mode prove
+request_effective: depth 3
 code_stable: mode prove
 code_stable: depth 3
 request_after_ack: mode prove
@@ -31,6 +34,7 @@ second_code: depth 40
 [engines]
 voltage_first: smtbmc bitwuzla
 one_in_flight: smtbmc yices
+request_effective: smtbmc bitwuzla
 code_stable: smtbmc yices
 request_after_ack: smtbmc yices
 second_code: smtbmc yices
@@ -45,6 +49,7 @@ voltage_first_c4:  read_slang -D CHECK_VOLTAGE_FIRST -D PROVED_CLUSTER=4 -f lyr_
 voltage_first_c5:  read_slang -D CHECK_VOLTAGE_FIRST -D PROVED_CLUSTER=5 -f lyr_dvfs.f --top lyr_dvfs_formal
 voltage_first_c6:  read_slang -D CHECK_VOLTAGE_FIRST -D PROVED_CLUSTER=6 -f lyr_dvfs.f --top lyr_dvfs_formal
 voltage_first_c7:  read_slang -D CHECK_VOLTAGE_FIRST -D PROVED_CLUSTER=7 -f lyr_dvfs.f --top lyr_dvfs_formal
+request_effective: read_slang -D CHECK_REQUEST_EFFECTIVE -f lyr_dvfs.f --top lyr_dvfs_formal
 code_stable:       read_slang -D CHECK_CODE_STABLE -f lyr_dvfs.f --top lyr_dvfs_formal
 request_after_ack: read_slang -D CHECK_REQUEST_AFTER_ACK -f lyr_dvfs.f --top lyr_dvfs_formal
 second_code:       read_slang -D COVER_SECOND_CODE -f lyr_dvfs.f --top lyr_dvfs_formal

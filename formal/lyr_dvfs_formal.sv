@@ -204,6 +204,84 @@ module lyr_dvfs_formal
     code_q <= freq_code;
   end
 
+  // Proofs of one channel take the cluster from the task
+`ifndef PROVED_CLUSTER
+`define PROVED_CLUSTER 0
+`endif
+
+`ifdef CHECK_REQUEST_EFFECTIVE
+  // ==========================================================================
+  // VCO state of the proved cluster from its pins
+  // ==========================================================================
+  // Known, pinned or unknown as the requests and acknowledges since the last
+  // enable leave it, following the effective code rules of the clock channel.
+  typedef enum logic [1:0] {
+    VCO_UNKNOWN = 2'd0,
+    VCO_PINNED  = 2'd1,
+    VCO_KNOWN   = 2'd2
+  } vco_state_e;
+
+  localparam int unsigned PROVED = `PROVED_CLUSTER;
+
+  vco_state_e vco_state_q;
+  fcode_t     vco_code_q;
+  vco_state_e request_sets_q;
+  logic       request_hop_q;
+  logic       armed_q;
+
+  fcode_t     expected_eff;
+  vco_state_e expected_sets;
+  logic       expected_hop;
+  logic       near_pin;
+
+  always_comb begin
+    near_pin = freq_code[PROVED] == vco_code_q;
+    for (int k = 1; k <= MAX_HOP_SHIFT; k++) begin
+      near_pin |= (freq_code[PROVED] == (vco_code_q >> k)) ||
+                  ((freq_code[PROVED] >> k) == vco_code_q);
+    end
+
+    expected_sets = VCO_KNOWN;
+    expected_hop  = 1'b0;
+    expected_eff  = freq_code[PROVED];
+    if (vco_state_q == VCO_KNOWN) begin
+      for (int k = MAX_HOP_SHIFT; k >= 0; k--) begin
+        if ((vco_code_q >> k) == freq_code[PROVED]) begin
+          expected_hop = 1'b1;
+          expected_eff = fcode_t'((9'(vco_code_q) + 9'((1 << k) - 1)) >> k);
+        end
+      end
+    end else if ((freq_code[PROVED] < 8'd128) && ((vco_state_q == VCO_UNKNOWN) || near_pin)) begin
+      expected_sets = VCO_PINNED;
+      expected_eff  = freq_code[PROVED] + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vco_state_q    <= VCO_UNKNOWN;
+      vco_code_q     <= '0;
+      request_sets_q <= VCO_UNKNOWN;
+      request_hop_q  <= 1'b0;
+      armed_q        <= 1'b0;
+    end else begin
+      armed_q <= freq_req[PROVED] && (armed_q || !freq_ack[PROVED]);
+      if (freq_req[PROVED] && !req_q[PROVED]) begin
+        request_sets_q <= expected_sets;
+        request_hop_q  <= expected_hop;
+      end
+      if (freq_req[PROVED] && freq_ack[PROVED] && armed_q) begin
+        if (!request_hop_q) begin
+          vco_state_q <= request_sets_q;
+          vco_code_q  <= freq_code[PROVED];
+        end
+      end else if (u_dvfs.init_active && !freq_req[PROVED] && !dvfs_bus.clk_fault[PROVED]) begin
+        vco_state_q <= VCO_UNKNOWN;
+      end
+    end
+  end
+`endif
+
   // ==========================================================================
   // Regulator commands in flight
   // ==========================================================================
@@ -259,11 +337,6 @@ module lyr_dvfs_formal
   // ==========================================================================
   // Properties
   // ==========================================================================
-  // The ordering proof runs one task per cluster
-`ifndef PROVED_CLUSTER
-`define PROVED_CLUSTER 0
-`endif
-
 `ifdef CHECK_ONE_IN_FLIGHT
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     p_one_in_flight :
@@ -371,6 +444,47 @@ module lyr_dvfs_formal
         (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 1)) ||
         (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 2)) ||
         (u_dvfs.g_clk[c].u_clk.code_q == (u_dvfs.g_clk[c].u_clk.vco_q >> 3)));
+    end
+`endif
+
+`ifdef CHECK_REQUEST_EFFECTIVE
+    if (c == `PROVED_CLUSTER) begin : g_effective
+    p_request_effective :
+    assert property (@(posedge clk)
+        !rst_n || !(freq_req[c] && !req_q[c]) || (u_dvfs.req_eff[c] == expected_eff));
+
+    // Induction helpers: the pin history and the channel agree on the VCO
+    // state and on the request in flight
+    h_states_legal :
+    assert property (@(posedge clk)
+        !rst_n || ((vco_state_q != 2'd3) && (request_sets_q != 2'd3)));
+
+    h_armed :
+    assert property (@(posedge clk)
+        !rst_n || (armed_q == u_dvfs.g_clk[c].u_clk.ack_armed_q));
+
+    h_known :
+    assert property (@(posedge clk)
+        !rst_n || ((vco_state_q == VCO_KNOWN) == u_dvfs.g_clk[c].u_clk.vco_known_q));
+
+    h_pinned :
+    assert property (@(posedge clk)
+        !rst_n || ((vco_state_q == VCO_PINNED) == u_dvfs.g_clk[c].u_clk.pinned_q));
+
+    h_known_code :
+    assert property (@(posedge clk)
+        !rst_n || (vco_state_q != VCO_KNOWN) || (vco_code_q == u_dvfs.g_clk[c].u_clk.vco_q));
+
+    h_pinned_code :
+    assert property (@(posedge clk)
+        !rst_n || (vco_state_q != VCO_PINNED) || (vco_code_q == u_dvfs.g_clk[c].u_clk.f_q));
+
+    h_request_kind :
+    assert property (@(posedge clk)
+        !rst_n || !freq_req[c] || !req_q[c] ||
+        ((u_dvfs.g_clk[c].u_clk.set_vco_q == (!request_hop_q && (request_sets_q == VCO_KNOWN))) &&
+         (!request_hop_q || (vco_state_q == VCO_KNOWN)) &&
+         ((request_sets_q != VCO_PINNED) || (vco_state_q != VCO_KNOWN))));
     end
 `endif
 

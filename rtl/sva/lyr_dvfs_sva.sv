@@ -92,6 +92,93 @@ module lyr_dvfs_sva
     end
   end
 
+  // --------------------------------------------------------------------------
+  // VCO code seen from the pins
+  // --------------------------------------------------------------------------
+  // The VCO code is known, pinned or unknown as the pins have moved it since
+  // the last enable, and every new request's effective code must be the one
+  // that state gives.
+  typedef enum logic [1:0] {
+    VCO_UNKNOWN = 2'd0,
+    VCO_PINNED  = 2'd1,
+    VCO_KNOWN   = 2'd2
+  } vco_state_e;
+
+  vco_state_e [NUM_CLUSTERS-1:0] vco_state_q;
+  fcode_t     [NUM_CLUSTERS-1:0] vco_code_q;
+  vco_state_e [NUM_CLUSTERS-1:0] request_sets_q;
+  logic       [NUM_CLUSTERS-1:0] request_hop_q;
+  logic       [NUM_CLUSTERS-1:0] req_prev_q;
+
+  function automatic logic near_pin(input fcode_t code, input fcode_t pin);
+    logic near;
+    near = code == pin;
+    for (int k = 1; k <= MAX_HOP_SHIFT; k++) begin
+      near |= (code == (pin >> k)) || ((code >> k) == pin);
+    end
+    return near;
+  endfunction
+
+  // Effective code of a request, whether it hops, and the VCO state its
+  // acknowledge leaves when it does not
+  function automatic fcode_t effective(input vco_state_e state, input fcode_t vco,
+                                       input fcode_t code, output vco_state_e next,
+                                       output logic hop);
+    fcode_t result;
+    next   = VCO_KNOWN;
+    hop    = 1'b0;
+    result = code;
+    if (state == VCO_KNOWN) begin
+      for (int k = MAX_HOP_SHIFT; k >= 0; k--) begin
+        if ((vco >> k) == code) begin
+          hop    = 1'b1;
+          result = fcode_t'((9'(vco) + 9'((1 << k) - 1)) >> k);
+        end
+      end
+    end else if (code < 8'd128 && !(state == VCO_PINNED && !near_pin(code, vco))) begin
+      next   = VCO_PINNED;
+      result = code + 8'd1;
+    end
+    return result;
+  endfunction
+
+  fcode_t     [NUM_CLUSTERS-1:0] expected_eff;
+  vco_state_e [NUM_CLUSTERS-1:0] expected_sets;
+  logic       [NUM_CLUSTERS-1:0] expected_hop;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      expected_eff[c] = effective(vco_state_q[c], vco_code_q[c], freq_code[c], expected_sets[c],
+                                  expected_hop[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!rst_n) begin
+        vco_state_q[c]    <= VCO_UNKNOWN;
+        vco_code_q[c]     <= '0;
+        request_sets_q[c] <= VCO_UNKNOWN;
+        request_hop_q[c]  <= 1'b0;
+        req_prev_q[c]     <= 1'b0;
+      end else begin
+        req_prev_q[c] <= freq_req[c];
+        if (freq_req[c] && !req_prev_q[c]) begin
+          request_sets_q[c] <= expected_sets[c];
+          request_hop_q[c]  <= expected_hop[c];
+        end
+        if (freq_req[c] && freq_ack[c] && ack_armed_q[c]) begin
+          if (!request_hop_q[c]) begin
+            vco_state_q[c] <= request_sets_q[c];
+            vco_code_q[c]  <= freq_code[c];
+          end
+        end else if (init && !freq_req[c] && !clk_fault[c]) begin
+          vco_state_q[c] <= VCO_UNKNOWN;
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     a_code_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,6 +211,29 @@ module lyr_dvfs_sva
               req_eff[c]
           )
       );
+
+    a_request_effective :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && freq_req[c] && !req_prev_q[c] |-> (req_eff[c] == expected_eff[c]))
+    else
+      $error(
+          "cluster %0d: request for %0d has effective code %0d, expected %0d",
+          c,
+          $sampled(
+              freq_code[c]
+          ),
+          $sampled(
+              req_eff[c]
+          ),
+          $sampled(
+              expected_eff[c]
+          )
+      );
+
+    c_pinned_relock :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      freq_req[c] && !req_prev_q[c] && (vco_state_q[c] == VCO_PINNED) &&
+        (expected_sets[c] == VCO_KNOWN) && (freq_code[c] != vco_code_q[c] - 8'd1));
 
     a_fault_no_request :
     assert property (@(posedge clk) disable iff (!rst_n)
