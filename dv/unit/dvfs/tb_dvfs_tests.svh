@@ -313,8 +313,8 @@ endtask
 
 // A guard that leaves a table top below 128: with an unknown VCO code the
 // grant at the top would run one code above it, so the channel first rests
-// one lower. The dip from there makes the VCO code known, and the channel
-// then rises to the top.
+// one lower with its VCO code pinned there. The top is then an exact relock
+// from the pinned code, and the channel rises to it.
 task automatic test_goal_below_top();
   int top;
   cfg.ll_guard[RAIL_COMPUTE] = 175;
@@ -327,6 +327,98 @@ task automatic test_goal_below_top();
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (int'(dvfs_bus.fcode_ack[c]) != top) begin
       error($sformatf("cluster %0d at %0d, table top %0d", c, dvfs_bus.fcode_ack[c], top));
+    end
+  end
+endtask
+
+// Clusters rest pinned at the safe code in cap-and-climb mode, where no
+// channel dips. A move to a code that is neither a shift of the pinned code
+// nor shifts down to it relocks exactly, and any other move runs one code
+// higher and pins the VCO code again. Back in fixed mode only the clusters
+// still pinned dip, one code down and back.
+localparam int PINNED_SAFE  = 20;
+localparam int PINNED_QUIET = 40_000;
+
+task automatic pinned_moves(input string where, input int codes[NUM_CLUSTERS],
+                            input bit exact[NUM_CLUSTERS], input bit moved[NUM_CLUSTERS]);
+  for (int c = 0; c < NUM_CLUSTERS; c++) request[c] = codes[c];
+  wait_settled(SETTLE_LIMIT);
+  check_settled(where);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    int expected = exact[c] ? codes[c] : codes[c] + 1;
+    if (int'(dvfs_bus.fcode_ack[c]) != codes[c]) begin
+      error($sformatf("%s: cluster %0d at %0d, moved to %0d", where, c, dvfs_bus.fcode_ack[c],
+                      codes[c]));
+    end
+    if (int'(dvfs_bus.fcode_want[c]) != expected) begin
+      error($sformatf("%s: cluster %0d wants %0d at %0d, expected %0d", where, c,
+                      dvfs_bus.fcode_want[c], codes[c], expected));
+    end
+    if (moved[c] && exact[c] && vco_code[c] != codes[c]) begin
+      error($sformatf("%s: cluster %0d VCO code %0d after an exact relock to %0d", where, c,
+                      vco_code[c], codes[c]));
+    end
+  end
+endtask
+
+task automatic test_pinned_relock();
+  int    up      [NUM_CLUSTERS] = '{21, 39, 40, 41, 42, 80, 83, 84};
+  bit    up_exact[NUM_CLUSTERS] = '{1, 1, 0, 0, 1, 0, 0, 1};
+  int    down    [NUM_CLUSTERS] = '{21, 39, 20, 39, 42, 41, 41, 84};
+  bit    known   [NUM_CLUSTERS] = '{1, 1, 0, 1, 1, 1, 0, 1};
+  bit    moved   [NUM_CLUSTERS] = '{0, 0, 1, 1, 0, 1, 1, 0};
+  bit    all     [NUM_CLUSTERS] = '{default: 1'b1};
+  int    requests_before[NUM_CLUSTERS];
+  int    first_event;
+  string seen;
+
+  cfg.safe_fcode = PINNED_SAFE;
+  cfg.mode       = 1;
+  for (int c = 0; c < NUM_CLUSTERS; c++) request[c] = PINNED_SAFE;
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("pinned at the safe code");
+
+  // No dip while climbing
+  for (int c = 0; c < NUM_CLUSTERS; c++) requests_before[c] = seq.count(SEQ_CLK_REQ, c);
+  wait_cycles(PINNED_QUIET);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (seq.count(SEQ_CLK_REQ, c) != requests_before[c]) begin
+      error($sformatf("cluster %0d moved at rest in cap-and-climb mode", c));
+    end
+    if (int'(dvfs_bus.fcode_want[c]) != PINNED_SAFE + 1) begin
+      error($sformatf("cluster %0d wants %0d pinned at %0d, expected %0d", c,
+                      dvfs_bus.fcode_want[c], PINNED_SAFE, PINNED_SAFE + 1));
+    end
+  end
+
+  // Up from the safe code, then down from the codes that pinned again
+  pinned_moves("up from the pinned code", up, up_exact, all);
+  pinned_moves("down from the pinned codes", down, known, moved);
+
+  // Fixed mode at the same codes
+  first_event = seq.history.size();
+  for (int c = 0; c < NUM_CLUSTERS; c++) cfg.fixed[c] = down[c];
+  cfg.mode = 0;
+  push_config();
+  wait_cycles(PINNED_QUIET);
+  wait_settled(SETTLE_LIMIT);
+  check_settled("fixed mode");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    string expected = known[c] ? "" : $sformatf(" %0d %0d", down[c] - 1, down[c]);
+    seen = "";
+    for (int i = first_event; i < seq.history.size(); i++) begin
+      if (seq.history[i].kind == SEQ_CLK_REQ && seq.history[i].index == c) begin
+        seen = {seen, $sformatf(" %0d", seq.history[i].code)};
+      end
+    end
+    if (seen != expected) begin
+      error($sformatf("cluster %0d requested%s in fixed mode, expected%s", c, seen,
+                      known[c] ? " nothing" : expected));
+    end
+    if (int'(dvfs_bus.fcode_want[c]) != down[c]) begin
+      error($sformatf("cluster %0d wants %0d at %0d with its VCO code known", c,
+                      dvfs_bus.fcode_want[c], down[c]));
     end
   end
 endtask
@@ -428,6 +520,7 @@ task automatic run_test(input string name);
     "dvfs_enable_during_disable": test_enable_during_disable();
     "dvfs_final_fault":           test_final_fault();
     "dvfs_goal_below_top":        test_goal_below_top();
+    "dvfs_pinned_relock":         test_pinned_relock();
     default: begin
       if ($sscanf(name, "dvfs_random_%d", seed) == 1) test_random(seed);
       else error($sformatf("unknown test %s", name));
