@@ -430,16 +430,23 @@ class seq_model;
     return code + 1;
   endfunction
 
-  // One code below a pinned VCO code, which no divider hop can reach
+  // A code that no divider hop from any VCO code pinned at p can reach: not
+  // p itself, and no shift by 1 to 3 links it to p in either direction
   function bit pinned_neighbour(int c, int code);
-    return vco_pinned[c] && vco[c] >= 3 && code == vco[c] - 1;
+    int p = vco[c];
+    if (vco_known[c] || !vco_pinned[c] || code == p) return 0;
+    for (int k = 1; k <= 3; k++) begin
+      if (code == (p >> k) || (code >> k) == p) return 0;
+    end
+    return 1;
   endfunction
 
   // A channel resting at its goal with the VCO code pinned there dips one
-  // code and comes back, so that the code becomes known
+  // code and comes back, so that the code becomes known. The climbing modes
+  // never dip, because the dip would move a cluster inside a pair.
   function bit will_dip(int c, int target);
     return !vco_known[c] && vco_pinned[c] && vco[c] == freq_acked[c] && target == freq_acked[c] &&
-           target >= 3 && target <= 127 && !safe_now;
+           target >= 3 && target <= 127 && !safe_now && (cfg.mode == 0 || cfg.mode == 3);
   endfunction
 
   // Goal of a channel for a grant: one code lower when the grant itself would
