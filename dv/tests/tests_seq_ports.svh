@@ -35,6 +35,17 @@ localparam int     PORT_GUARD_FROM       = 190;
 localparam int     PORT_GUARD_TO         = 100;
 localparam longint PORT_QUIET_US         = 200;
 
+// Table with an entry on every even code from 2, so that a request for an
+// even code q covers one entry less than q + 1 would. SAFE.FCODE 2 pins every
+// cluster at 2, and a goal of 2 never dips. The slow relock lies between the
+// two clock timeouts and spans more than one short epoch.
+localparam int     PORT_PIN_FCODE_STEP   = 2;
+localparam int     PORT_PIN_SAFE         = 2;
+localparam int     PORT_PIN_FIRST        = 4;
+localparam int     PORT_PIN_NEXT         = 6;
+localparam int     PORT_PIN_DOUBLE       = 8;
+localparam int     PORT_PIN_LOCK         = 12_000;
+
 // ============================================================================
 // Stray acknowledges
 // ============================================================================
@@ -126,6 +137,15 @@ function automatic vf_table_t port_entry_40_table();
   return entries;
 endfunction
 
+function automatic vf_table_t port_pin_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + PORT_ENTRY_VCODE_STEP * i);
+    entries[i].fcode = FCODE_W'(PORT_PIN_SAFE + PORT_PIN_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
 // These tests run with guard 0, which leaves no margin for the load line, so
 // the plant's compute regulator is given none
 function automatic void port_no_load_line();
@@ -195,6 +215,122 @@ task automatic port_expect_invariants(input string where);
     error($sformatf("%s: invariant violated", where));
   end
 endtask
+
+typedef int port_code_list_t [$];
+
+// Compute commands issued after a cycle, from the pin history
+function automatic port_code_list_t port_compute_issues(input longint after);
+  port_code_list_t codes;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_REG_ISSUE && seq_ref.history[n].index == RAIL_COMPUTE &&
+        seq_ref.history[n].cycle > after) begin
+      codes.push_back(seq_ref.history[n].code);
+    end
+  end
+  return codes;
+endfunction
+
+function automatic port_code_list_t port_requests(input int cluster, input longint after);
+  port_code_list_t codes;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_CLK_REQ && seq_ref.history[n].index == cluster &&
+        seq_ref.history[n].cycle > after) begin
+      codes.push_back(seq_ref.history[n].code);
+    end
+  end
+  return codes;
+endfunction
+
+// Cycle of the last acknowledge of a code on any cluster, or -1
+function automatic longint port_last_ack(input int code);
+  longint last = -1;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_CLK_ACK && seq_ref.history[n].code == code) begin
+      last = seq_ref.history[n].cycle;
+    end
+  end
+  return last;
+endfunction
+
+function automatic string port_list_text(input port_code_list_t codes);
+  string text = "";
+  foreach (codes[n]) text = {text, $sformatf(" %0d", codes[n])};
+  return (codes.size() == 0) ? " none" : text;
+endfunction
+
+task automatic port_expect_list(input string where, input port_code_list_t seen,
+                                input port_code_list_t expected);
+  if (seen != expected) begin
+    error($sformatf("%s:%s, expected%s", where, port_list_text(seen), port_list_text(expected)));
+  end
+endtask
+
+// Only the highest command is judged, because the arbiter's lag behind a
+// new grant can add a short-lived target on the way
+task automatic port_expect_highest(input string where, input port_code_list_t seen,
+                                   input int expected);
+  int highest = -1;
+  foreach (seen[n]) if (seen[n] > highest) highest = seen[n];
+  if (highest != expected) begin
+    error($sformatf("%s:%s, highest expected %0d", where, port_list_text(seen), expected));
+  end
+endtask
+
+task automatic port_expect_requests(input string where, input longint after,
+                                    input port_code_list_t expected);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    port_expect_list($sformatf("%s: cluster %0d requested", where, c), port_requests(c, after),
+                     expected);
+  end
+endtask
+
+task automatic port_expect_compute(input string where, input int target, input int acked);
+  logic [31:0] rail;
+  apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[23:16]) != target || int'(rail[7:0]) != acked) begin
+    error($sformatf("%s: compute target %0d and rail %0d, expected %0d and %0d", where,
+                    rail[23:16], rail[7:0], target, acked));
+  end
+endtask
+
+// Waits until every cluster shows a request for the code, then commits new
+// FIXED codes, which must land before any of those requests is answered
+task automatic port_commit_during(input int code, input int next_code);
+  longint start = cycle_count;
+  bit     all_up;
+  do begin
+    @(posedge clk);
+    all_up = 1'b1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!seq_ref.requesting[c] || seq_ref.request_code[c] != code) all_up = 1'b0;
+    end
+  end while (!all_up && cycle_count - start < SEQ_SETTLE_LIMIT);
+  if (!all_up) error($sformatf("the clusters never requested %0d together", code));
+  seq_write_fixed(port_codes(next_code));
+  commit_and_wait();
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (!seq_ref.requesting[c] || seq_ref.request_code[c] != code) begin
+      error($sformatf("cluster %0d finished its request for %0d before FIXED %0d was committed",
+                      c, code, next_code));
+    end
+  end
+endtask
+
+// Even-code table, guard 0 and short epochs, every relock slow
+task automatic port_pinned_prepare();
+  set_max_cycles(8_000_000);
+  port_no_load_line();
+  seq_prepare_tables(port_pin_table(), default_vf_table(), PORT_PIN_SAFE, 0);
+  seq_clock_start(seq_cfg.table_top());
+  seq_short_epochs();
+  commit_and_wait();
+  for (int c = 0; c < NUM_CLUSTERS; c++) seq_lock_cycles[c] = PORT_PIN_LOCK;
+endtask
+
+// Guarded code of the lowest compute entry that covers a frequency code
+function automatic int port_cover(input int fcode);
+  return seq_cfg.compute_code_for(fcode);
+endfunction
 
 // ============================================================================
 // Stray acknowledge in the command or request cycle
@@ -449,6 +585,92 @@ task automatic test_port_hop_below_128_timeout();
 endtask
 
 // ============================================================================
+// Requests from a pinned VCO code
+// ============================================================================
+// Each enable pins every cluster at 2, and FIXED 4 (2 x 2) then pins it at 4
+// with effective code 5. Further FIXED codes are committed while a request
+// is open, so that each is requested at the acknowledge, never from rest.
+// From 4, a request for 6 is exact: the rail stays at entry 2 (48) and never
+// rises to entry 3 (52) for 7. After the next enable the clusters go from 4
+// to 8 (effective 9, rail at entry 4) and then down to 6, which is exact from
+// 8: the rail comes down straight to entry 2, without the stop at entry 3.
+// No dip follows either request. Every relock outlasts HOP_TMO.
+task automatic test_port_pinned_exact_relock();
+  longint          start_acks;
+  longint          double_acks;
+  port_code_list_t expected;
+
+  port_pinned_prepare();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  start_acks = port_last_ack(PORT_PIN_SAFE);
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_NEXT);
+  seq_wait_settled();
+  seq_check_settled("6 from 4");
+  port_expect_highest("compute commands after the start-up", port_compute_issues(start_acks),
+                      port_cover(PORT_PIN_NEXT));
+  expected = '{PORT_PIN_FIRST, PORT_PIN_NEXT};
+  port_expect_requests("6 from 4", start_acks, expected);
+  port_expect_all_at("6 from 4", PORT_PIN_NEXT, 1'b1);
+  port_expect_compute("6 from 4", port_cover(PORT_PIN_NEXT), port_cover(PORT_PIN_NEXT));
+  port_expect_no_clock_fault("6 from 4");
+
+  // Pinned at 8, then a decrease below it
+  seq_disable();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_DOUBLE);
+  port_commit_during(PORT_PIN_DOUBLE, PORT_PIN_NEXT);
+  seq_wait_settled();
+  seq_check_settled("6 from 8");
+  double_acks = port_last_ack(PORT_PIN_DOUBLE);
+  expected    = '{port_cover(PORT_PIN_NEXT)};
+  port_expect_list("compute commands after the acknowledges of 8",
+                   port_compute_issues(double_acks), expected);
+  expected = '{PORT_PIN_NEXT};
+  port_expect_requests("after the acknowledges of 8", double_acks, expected);
+  port_expect_all_at("6 from 8", PORT_PIN_NEXT, 1'b1);
+  port_expect_compute("6 from 8", port_cover(PORT_PIN_NEXT), port_cover(PORT_PIN_NEXT));
+  port_expect_no_clock_fault("6 from 8");
+  port_expect_at_rest("6 from 8");
+  port_expect_invariants("pinned exact relocks");
+endtask
+
+// From 4 a request for 8 keeps the effective code 9, so the rail rises to
+// entry 4 (56) rather than entry 3. From 8 a request for 4 keeps 5: the rail
+// comes down to entry 2 (48) rather than entry 1. The channel then rests
+// pinned at its goal 4 in fixed mode and dips through 3, after which the rail
+// reaches entry 1 (44).
+task automatic test_port_pinned_double_half();
+  longint          start_acks;
+  port_code_list_t expected;
+
+  port_pinned_prepare();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  start_acks = port_last_ack(PORT_PIN_SAFE);
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_DOUBLE);
+  port_commit_during(PORT_PIN_DOUBLE, PORT_PIN_FIRST);
+  port_expect_compute("request for 8 open", port_cover(PORT_PIN_DOUBLE + 1),
+                      port_cover(PORT_PIN_DOUBLE + 1));
+  seq_wait_settled();
+  seq_check_settled("4 from 8");
+  port_expect_highest("compute commands after the start-up", port_compute_issues(start_acks),
+                      port_cover(PORT_PIN_DOUBLE + 1));
+  expected = '{port_cover(PORT_PIN_FIRST + 1), port_cover(PORT_PIN_FIRST)};
+  port_expect_list("compute commands after the acknowledges of 8",
+                   port_compute_issues(port_last_ack(PORT_PIN_DOUBLE)), expected);
+  expected = '{PORT_PIN_FIRST, PORT_PIN_DOUBLE, PORT_PIN_FIRST, PORT_PIN_FIRST - 1,
+               PORT_PIN_FIRST};
+  port_expect_requests("4 from 8", start_acks, expected);
+  port_expect_all_at("4 from 8", PORT_PIN_FIRST, 1'b1);
+  port_expect_compute("4 from 8", port_cover(PORT_PIN_FIRST), port_cover(PORT_PIN_FIRST));
+  port_expect_no_clock_fault("4 from 8");
+  port_expect_at_rest("4 from 8");
+  port_expect_invariants("pinned double and half");
+endtask
+
+// ============================================================================
 // Guard commit against a waiting lowering
 // ============================================================================
 // Every cluster relocks from 190 to 100 with guard 0 and the rail at 166.
@@ -558,6 +780,8 @@ task automatic run_seq_ports_test(input string name, output bit found);
     "port_fixed_on_entry_40":      test_port_fixed_on_entry_40();
     "port_hop_below_128_timeout":  test_port_hop_below_128_timeout();
     "port_guard_commit_lowering":  test_port_guard_commit_lowering();
+    "port_pinned_exact_relock":    test_port_pinned_exact_relock();
+    "port_pinned_double_half":     test_port_pinned_double_half();
     default:                       found = 1'b0;
   endcase
   if (found) seq_plant_errors();
