@@ -46,6 +46,16 @@ localparam int     PORT_PIN_NEXT         = 6;
 localparam int     PORT_PIN_DOUBLE       = 8;
 localparam int     PORT_PIN_LOCK         = 12_000;
 
+// Cap-and-climb from SAFE.FCODE 60, the fcode of compute entry 0, on a
+// table whose entries below 128 hold the whole climb
+localparam int     PORT_CLIMB_FCODE_BASE = 60;
+localparam int     PORT_CLIMB_FCODE_STEP = 6;
+localparam int     PORT_CLIMB_VCODE_BASE = 40;
+localparam int     PORT_CLIMB_VCODE_TENTHS = 58;
+localparam int     PORT_CLIMB_PAIRS      = 50;
+localparam int     PORT_CLIMB_MIN_JUDGED = 30;
+localparam string  PORT_CLIMB_SCENARIO   = "dv/tests/cases/seq_climb_low.scn";
+
 // ============================================================================
 // Stray acknowledges
 // ============================================================================
@@ -103,6 +113,118 @@ always @(negedge clk) begin
 end
 
 // ============================================================================
+// Climb watch
+// ============================================================================
+// Pairs are counted from the pair ticks at which the climber runs. From the
+// + settle point of each pair after the first to the pair's end no compute
+// command may be issued, unless a ceiling, a fault or the safe point was
+// seen in that pair. A request for g - 1 followed by one for g, with the
+// grant at g throughout, is a dip.
+bit     port_climb_watch;
+int     port_climb_pair;
+int     port_climb_us;
+bit     port_climb_held;
+bit     port_climb_waived;
+bit     port_climb_moved;
+int     port_climb_judged;
+int     port_climb_waived_pairs;
+int     port_climb_rail_moves;
+int     port_climb_dips;
+int     port_climb_requests;
+int     port_climb_highest;
+int     port_climb_grant       [NUM_CLUSTERS];
+int     port_climb_changes     [NUM_CLUSTERS];
+int     port_climb_last_code   [NUM_CLUSTERS];
+int     port_climb_last_change [NUM_CLUSTERS];
+logic   [NUM_CLUSTERS-1:0] port_climb_req_last;
+
+task automatic port_climb_watch_start();
+  port_climb_pair         = 0;
+  port_climb_us           = 0;
+  port_climb_held         = 1'b0;
+  port_climb_waived       = 1'b0;
+  port_climb_moved        = 1'b0;
+  port_climb_judged       = 0;
+  port_climb_waived_pairs = 0;
+  port_climb_rail_moves   = 0;
+  port_climb_dips         = 0;
+  port_climb_requests     = 0;
+  port_climb_highest      = 0;
+  port_climb_req_last     = freq_req;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    port_climb_grant[c]       = int'(u_dut.grant_bus.grant[c]);
+    port_climb_changes[c]     = 0;
+    port_climb_last_code[c]   = -1;
+    port_climb_last_change[c] = -1;
+  end
+  port_climb_watch = 1'b1;
+endtask
+
+initial port_climb_watch = 1'b0;
+
+always @(posedge clk) begin
+  int  grant;
+  int  code;
+  bit  pair_tick;
+  bit  disturbed;
+
+  if (port_climb_watch && rst_n === 1'b1) begin
+    // Requests against steady grants
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      grant = int'(u_dut.grant_bus.grant[c]);
+      if (grant != port_climb_grant[c]) begin
+        port_climb_grant[c] = grant;
+        port_climb_changes[c]++;
+      end
+      if (freq_req[c] === 1'b1 && !port_climb_req_last[c]) begin
+        code = int'(freq_code[c]);
+        port_climb_requests++;
+        if (code > port_climb_highest) port_climb_highest = code;
+        if (code == port_climb_last_code[c] + 1 && grant == code &&
+            port_climb_last_change[c] == port_climb_changes[c]) begin
+          port_climb_dips++;
+          error($sformatf("cluster %0d dipped: requests %0d then %0d with its grant at %0d", c,
+                          port_climb_last_code[c], code, grant));
+        end
+        port_climb_last_code[c]   = code;
+        port_climb_last_change[c] = (grant == code + 1) ? port_climb_changes[c] : -1;
+      end
+    end
+    port_climb_req_last = freq_req;
+
+    // Rail held from the + settle point to the end of the pair
+    disturbed = (u_dut.limit_bus.ceil_active === 1'b1) || (u_dut.telem_bus.oc_active === 1'b1) ||
+                (u_dut.dvfs_bus.clk_fault != '0) || (u_dut.dvfs_bus.safe_active === 1'b1);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (int'(u_dut.therm_bus.ceiling[c]) != 255) disturbed = 1'b1;
+    end
+    if (disturbed) port_climb_waived = 1'b1;
+    pair_tick = (u_dut.tick_bus.epoch_tick === 1'b1) && (u_dut.tick_bus.pair_phase !== 1'b1) &&
+                (u_dut.climb_bus.running === 1'b1);
+    if (pair_tick) begin
+      if (port_climb_held && port_climb_waived) port_climb_waived_pairs++;
+      else if (port_climb_held) port_climb_judged++;
+      port_climb_pair++;
+      port_climb_us     = 0;
+      port_climb_held   = 1'b0;
+      port_climb_waived = disturbed;
+      port_climb_moved  = 1'b0;
+    end else if (u_dut.tick_bus.us_tick === 1'b1 && port_climb_pair > 0) begin
+      port_climb_us++;
+      if (port_climb_us == CLB_SETTLE_US && port_climb_pair >= 2) port_climb_held = 1'b1;
+    end
+    if (port_climb_held && reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
+      port_climb_rail_moves++;
+      if (!port_climb_waived && !port_climb_moved) begin
+        error($sformatf("pair %0d: compute commanded to %0d %0d us after its pair tick",
+                        port_climb_pair, reg_vcode[RAIL_COMPUTE], port_climb_us));
+      end
+      port_climb_moved = 1'b1;
+    end
+  end
+end
+
+// ============================================================================
 // Helpers
 // ============================================================================
 function automatic vf_table_t port_steep_table();
@@ -142,6 +264,15 @@ function automatic vf_table_t port_pin_table();
   for (int i = 0; i < VF_ENTRIES; i++) begin
     entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + PORT_ENTRY_VCODE_STEP * i);
     entries[i].fcode = FCODE_W'(PORT_PIN_SAFE + PORT_PIN_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
+function automatic vf_table_t port_climb_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(PORT_CLIMB_VCODE_BASE + (PORT_CLIMB_VCODE_TENTHS * i) / 10);
+    entries[i].fcode = FCODE_W'(PORT_CLIMB_FCODE_BASE + PORT_CLIMB_FCODE_STEP * i);
   end
   return entries;
 endfunction
@@ -769,6 +900,104 @@ task automatic test_port_guard_commit_lowering();
 endtask
 
 // ============================================================================
+// Cap-and-climb below 128
+// ============================================================================
+// Reference plant and firmware of the draws on the low table, enabled
+// straight into cap-and-climb, so that every cluster leaves the start-up
+// pinned at SAFE.FCODE 60 and the climber starts from there
+task automatic port_climb_setup();
+  vf_table_t compute;
+  vf_table_t uncore;
+  compute = port_climb_table();
+  uncore  = draw_uncore_table();
+  load_scenario(PORT_CLIMB_SCENARIO);
+  set_max_cycles(longint'(u_plant.scenario_real("run_us", 2000.0)) * CYCLES_PER_US);
+  pwr_align_samples();
+
+  program_vf_tables(compute, uncore);
+  set_safe(FCODE_W'(PORT_CLIMB_FCODE_BASE), compute[0].vcode, uncore[0].vcode);
+  pwr_arb_cfg = new();
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    pwr_arb_cfg.set_entry(RAIL_COMPUTE, i, int'(compute[i].vcode), int'(compute[i].fcode));
+    pwr_arb_cfg.set_entry(RAIL_UNCORE, i, int'(uncore[i].vcode), int'(uncore[i].fcode));
+  end
+  pwr_arb_cfg.uncore_sel    = PWR_UNCORE_SEL;
+  pwr_arb_cfg.safe_fcode    = PORT_CLIMB_FCODE_BASE;
+  pwr_arb_cfg.safe_vcode[0] = int'(compute[0].vcode);
+  pwr_arb_cfg.safe_vcode[1] = int'(uncore[0].vcode);
+  pwr_arb_cfg.mode          = MODE_CLIMB;
+  seq_cfg.vf_vcode          = pwr_arb_cfg.vf_vcode;
+  seq_cfg.vf_fcode          = pwr_arb_cfg.vf_fcode;
+  seq_cfg.uncore_sel        = PWR_UNCORE_SEL;
+  seq_cfg.safe_fcode        = PORT_CLIMB_FCODE_BASE;
+  seq_cfg.safe_vcode        = pwr_arb_cfg.safe_vcode;
+  seq_cfg.mode              = MODE_CLIMB;
+  pwr_arb                   = new(pwr_arb_cfg);
+
+  clb_write_mode(MODE_CLIMB);
+  apb_write_ok(ADDR_TIMEBASE, (32'(CLB_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
+                              (32'(CYCLES_PER_US) << TIMEBASE_CPU_LSB));
+  apb_write_ok(ADDR_RAIL_CFG, {4'(PWR_SLEW), 4'(PWR_SLEW), 3'b0, 5'(PWR_UNCORE_SEL), 8'h0, 8'h0});
+  apb_write_ok(ADDR_QUIET, 32'(PWR_QUIET));
+  apb_write_ok(ADDR_CLK_TMO, 32'(DRAW_HOP_TMO) | (32'(DRAW_RELOCK_TMO) << 16));
+  seq_cfg.quiet      = PWR_QUIET;
+  seq_cfg.hop_tmo    = DRAW_HOP_TMO;
+  seq_cfg.relock_tmo = DRAW_RELOCK_TMO;
+  clb_cfg      = clb_default_config();
+  clb_cfg.mode = MODE_CLIMB;
+  clb_write_config(clb_cfg);
+
+  // Activity lane 0 only, and no leakage
+  draw_proxy_config();
+  for (int k = 0; k < NUM_ACT; k++) begin
+    apb_write_ok(word(ADDR_ACT_WEIGHT0, k), (k == 0) ? 32'(DRAW_ACT_WEIGHT) : 32'h0);
+  end
+  for (int i = 0; i < LEAK_V_POINTS * LEAK_T_POINTS; i++) begin
+    apb_write_ok(word(ADDR_LEAK0, i), 32'h0);
+  end
+  prx_write_config(prx_cfg);
+
+  draw_limit_config(int'(u_plant.scenario_real("cap_units", 262143.0)));
+  pwr_commit(pwr_cfg);
+  u_plant.u_invariants.drain_cycles = seq_cfg.drain_cycles();
+
+  seq_ref.start_up();
+  seq_monitor_on = 1'b1;
+  clb_check_on   = 1'b1;
+  port_climb_watch_start();
+  pwr_monitor_on = 1'b1;
+  pwr_enable();
+  u_plant.u_invariants.arm();
+  clb_epoch_index = 0;
+endtask
+
+// Memory-bound clusters with knees at codes 81 to 98 climb from 60 under a
+// cap they never meet. No cluster may dip, and from the second pair on the
+// compute rail may not move after the + settle point. Every request stays
+// below 128, where the VCO codes start pinned.
+task automatic test_port_climb_low_no_dip();
+  port_climb_setup();
+  clb_run_pairs(PORT_CLIMB_PAIRS);
+  port_climb_watch = 1'b0;
+  note($sformatf("%0d requests up to code %0d, %0d dips, %0d pairs judged, %0d waived, %0d %s",
+                 port_climb_requests, port_climb_highest, port_climb_dips, port_climb_judged,
+                 port_climb_waived_pairs, port_climb_rail_moves,
+                 "compute commands after a settle point"));
+  if (port_climb_judged < PORT_CLIMB_MIN_JUDGED) begin
+    error($sformatf("only %0d pairs judged, %0d needed", port_climb_judged,
+                    PORT_CLIMB_MIN_JUDGED));
+  end
+  if (port_climb_highest >= 128) begin
+    error($sformatf("a cluster requested %0d, above the codes this row covers",
+                    port_climb_highest));
+  end
+  if (port_climb_highest <= PORT_CLIMB_FCODE_BASE) error("no cluster climbed");
+  port_expect_no_clock_fault("climb below 128");
+  port_expect_invariants("climb below 128");
+  clb_finish_checks(PORT_CLIMB_PAIRS);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 task automatic run_seq_ports_test(input string name, output bit found);
@@ -782,6 +1011,7 @@ task automatic run_seq_ports_test(input string name, output bit found);
     "port_guard_commit_lowering":  test_port_guard_commit_lowering();
     "port_pinned_exact_relock":    test_port_pinned_exact_relock();
     "port_pinned_double_half":     test_port_pinned_double_half();
+    "port_climb_low_no_dip":       test_port_climb_low_no_dip();
     default:                       found = 1'b0;
   endcase
   if (found) seq_plant_errors();
