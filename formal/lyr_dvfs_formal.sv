@@ -225,7 +225,7 @@ module lyr_dvfs_formal
 
   vco_state_e vco_state_q;
   fcode_t     vco_code_q;
-  vco_state_e request_sets_q;
+  logic       request_pins_q;
   logic       request_hop_q;
   logic       armed_q;
 
@@ -261,18 +261,18 @@ module lyr_dvfs_formal
     if (!rst_n) begin
       vco_state_q    <= VCO_UNKNOWN;
       vco_code_q     <= '0;
-      request_sets_q <= VCO_UNKNOWN;
+      request_pins_q <= 1'b0;
       request_hop_q  <= 1'b0;
       armed_q        <= 1'b0;
     end else begin
       armed_q <= freq_req[PROVED] && (armed_q || !freq_ack[PROVED]);
       if (freq_req[PROVED] && !req_q[PROVED]) begin
-        request_sets_q <= expected_sets;
+        request_pins_q <= expected_sets == VCO_PINNED;
         request_hop_q  <= expected_hop;
       end
       if (freq_req[PROVED] && freq_ack[PROVED] && armed_q) begin
         if (!request_hop_q) begin
-          vco_state_q <= request_sets_q;
+          vco_state_q <= request_pins_q ? VCO_PINNED : VCO_KNOWN;
           vco_code_q  <= freq_code[PROVED];
         end
       end else if (u_dvfs.init_active && !freq_req[PROVED] && !dvfs_bus.clk_fault[PROVED]) begin
@@ -454,10 +454,11 @@ module lyr_dvfs_formal
         !rst_n || !(freq_req[c] && !req_q[c]) || (u_dvfs.req_eff[c] == expected_eff));
 
     // Induction helpers: the pin history and the channel agree on the VCO
-    // state and on the request in flight
+    // state and on the request in flight. A request for the VCO code itself
+    // may also set it, which leaves it unchanged.
     h_states_legal :
     assert property (@(posedge clk)
-        !rst_n || ((vco_state_q != 2'd3) && (request_sets_q != 2'd3)));
+        !rst_n || (vco_state_q != 2'd3));
 
     h_armed :
     assert property (@(posedge clk)
@@ -482,9 +483,11 @@ module lyr_dvfs_formal
     h_request_kind :
     assert property (@(posedge clk)
         !rst_n || !freq_req[c] || !req_q[c] ||
-        ((u_dvfs.g_clk[c].u_clk.set_vco_q == (!request_hop_q && (request_sets_q == VCO_KNOWN))) &&
+        ((request_hop_q ? (!u_dvfs.g_clk[c].u_clk.set_vco_q ||
+                           (u_dvfs.g_clk[c].u_clk.code_q == vco_code_q)) :
+                          (u_dvfs.g_clk[c].u_clk.set_vco_q == !request_pins_q)) &&
          (!request_hop_q || (vco_state_q == VCO_KNOWN)) &&
-         ((request_sets_q != VCO_PINNED) || (vco_state_q != VCO_KNOWN))));
+         (!request_pins_q || (vco_state_q != VCO_KNOWN))));
     end
 `endif
 
