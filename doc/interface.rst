@@ -1369,7 +1369,9 @@ compute ``fcode`` with an unknown VCO code, and every rail at code 0, and
 enters the safe point (start-up). A faulted cluster keeps its codes. Once
 every cluster without a clock fault rests at its goal for SAFE.FCODE and every
 rail without a final fault has acknowledged its target, STATUS.RUNNING is set
-and the sequencer follows the arbiter.
+and the sequencer follows the arbiter. While no compute entry is usable no
+increase can be requested, so a cluster that rests below its goal counts as
+well.
 
 STATUS.SAFE is set from reset, while disabled, during the quiet period and at
 start-up, and the sequencer applies SAFE.FCODE to the grants itself in that

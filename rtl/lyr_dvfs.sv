@@ -73,6 +73,7 @@ module lyr_dvfs
   fcode_t [NUM_CLUSTERS-1:0] fcode_want;
   fcode_t [NUM_CLUSTERS-1:0] req_eff;
   logic   [NUM_CLUSTERS-1:0] at_goal;
+  logic   [NUM_CLUSTERS-1:0] below_goal;
   logic   [NUM_CLUSTERS-1:0] clk_busy;
   logic   [NUM_CLUSTERS-1:0] clk_fault;
   logic   [NUM_CLUSTERS-1:0] bridge_req;
@@ -286,6 +287,7 @@ module lyr_dvfs
         .fcode_want   (fcode_want[c]),
         .req_eff      (req_eff[c]),
         .at_goal      (at_goal[c]),
+        .below_goal   (below_goal[c]),
         .busy         (clk_busy[c]),
         .fault        (clk_fault[c]),
         .bridge_req   (bridge_req[c]),
@@ -299,13 +301,18 @@ module lyr_dvfs
   // Safe point reached
   // --------------------------------------------------------------------------
   // A cluster counts once it rests at its goal for SAFE.FCODE, which is one
-  // code lower when SAFE.FCODE itself would pass the table top.
+  // code lower when SAFE.FCODE itself would pass the table top. With no
+  // usable entry no increase can be requested, so a cluster resting below its
+  // goal counts too.
   logic [NUM_CLUSTERS-1:0] cluster_safe;
   logic [NUM_RAILS-1:0]    rail_safe;
+  logic                    none_usable;
+
+  assign none_usable = ({1'b0, cfg.vf[RAIL_COMPUTE][0].vcode} + {1'b0, guard_c}) > {1'b0, VCODE_MAX};
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cluster_safe[c] = clk_fault[c] || at_goal[c];
+      cluster_safe[c] = clk_fault[c] || at_goal[c] || (none_usable && below_goal[c]);
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_safe[r] = rail_fault[r] || (!rail_busy[r] && (vcode_ack[r] == grant.rail_target[r]));

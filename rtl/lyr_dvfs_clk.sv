@@ -38,6 +38,7 @@ module lyr_dvfs_clk
     output fcode_t fcode_want,
     output fcode_t req_eff,
     output logic   at_goal,
+    output logic   below_goal,
     output logic   busy,
     output logic   fault,
     output logic   bridge_req,
@@ -468,6 +469,7 @@ module lyr_dvfs_clk
   assign fcode_want  = goal_eff;
   assign req_eff     = qe_q;
   assign at_goal     = !req_q && (f_q == goal);
+  assign below_goal  = !req_q && (f_q < goal);
   assign busy        = req_q;
   assign fault       = fault_q;
   assign bridge_req  = bridge_q;
