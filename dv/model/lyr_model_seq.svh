@@ -477,10 +477,21 @@ class seq_model;
     return vco[c] >> 3;
   endfunction
 
-  // Every cluster at the safe code and every rail at its target
+  // Code at which a cluster rests for a grant. It is the goal, except that a
+  // cluster below its goal stays there while no compute entry is usable,
+  // because no increase can be requested then.
+  function int settled_code(int c, int grant);
+    int target = goal(c, grant);
+    if (!requesting[c] && freq_acked[c] < target && !cfg.any_usable()) return freq_acked[c];
+    return target;
+  endfunction
+
+  // Every cluster at its goal for the safe code and every rail at its target
   function bit at_safe_point(int target[2]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault[c] && (requesting[c] || freq_acked[c] != cfg.safe_fcode)) return 0;
+      if (!fault[c] && (requesting[c] || freq_acked[c] != settled_code(c, cfg.safe_fcode))) begin
+        return 0;
+      end
     end
     for (int r = 0; r < 2; r++) begin
       if (!final_fault[r] && (in_flight[r] || acked[r] != target[r])) return 0;
@@ -733,7 +744,8 @@ class seq_model;
   // --------------------------------------------------------------------------
   function void check_settled(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
+      if (!fault_flags[c] && (requesting[c] ||
+                              freq_acked[c] != settled_code(c, expected.grant[c]))) begin
         fail($sformatf(
              "cluster %0d settled at %0d%s, grant %0d, goal %0d",
              c,
@@ -762,7 +774,8 @@ class seq_model;
   // Every cluster and rail at its expected code with nothing open
   function bit converged(arb_result_t expected, bit fault_flags[8]);
     for (int c = 0; c < 8; c++) begin
-      if (!fault_flags[c] && (requesting[c] || freq_acked[c] != goal(c, expected.grant[c]))) begin
+      if (!fault_flags[c] && (requesting[c] ||
+                              freq_acked[c] != settled_code(c, expected.grant[c]))) begin
         return 0;
       end
     end

@@ -282,6 +282,7 @@ task automatic seq_check_settled(input string where, input bit safe_active = 1'b
   bit          faults [NUM_CLUSTERS];
   logic [31:0] acks [2];
   logic [31:0] rail;
+  int          code;
   expected = seq_expected(safe_active);
   seq_clock_faults(faults);
   seq_ref.check_settled(expected, faults);
@@ -289,10 +290,10 @@ task automatic seq_check_settled(input string where, input bit safe_active = 1'b
   apb_read_ok(ADDR_FCODE_ACK0, acks[0]);
   apb_read_ok(ADDR_FCODE_ACK1, acks[1]);
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
-    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != seq_ref.goal(c, expected.grant[c]))
-    begin
+    code = seq_ref.settled_code(c, expected.grant[c]);
+    if (!faults[c] && int'(acks[c / 4][8 * (c % 4) +: 8]) != code) begin
       error($sformatf("%s: FCODE_ACK of cluster %0d is %0d, expected %0d", where, c,
-                      acks[c / 4][8 * (c % 4) +: 8], expected.grant[c]));
+                      acks[c / 4][8 * (c % 4) +: 8], code));
     end
   end
   apb_read_ok(ADDR_RAIL_STATUS, rail);
@@ -1441,7 +1442,9 @@ task automatic test_guard_commit_no_usable_entry();
   seq_expect_irq(IRQ_BIT_TABLE_ERR, "TABLE_ERR");
 
   // Quiet period: the enable passes on the active guard, and the commit that
-  // leaves no usable entry lands 2,000 cycles into the quiet period
+  // leaves no usable entry lands 2,000 cycles into the quiet period. The phase
+  // model times RUNNING against the start-up safe point.
+  seq_phase_watch = 1'b1;
   seq_commit_guard(SEQ_GUARD_C);
   apb_write_ok(ADDR_RAIL_CFG, (32'(SEQ_SLEW) << 28) | (32'(SEQ_SLEW) << 24) |
                               (32'(SEQ_UNCORE_SEL) << 16) | 32'(SEQ_GUARD_NONE));

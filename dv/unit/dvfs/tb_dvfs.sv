@@ -564,12 +564,16 @@ module tb_dvfs;
               seq.fault[c]
               ));
       end
-      if (!seq.fault[c] && int'(dvfs_bus.fcode_ack[c]) != seq.goal(c, grant_now.grant[c])) begin
+      if (!seq.fault[c] &&
+          int'(dvfs_bus.fcode_ack[c]) != seq.settled_code(c, grant_now.grant[c])) begin
         error($sformatf(
-              "%s: FCODE_ACK of cluster %0d is %0d, grant %0d",
+              "%s: FCODE_ACK of cluster %0d is %0d, expected %0d for grant %0d",
               where,
               c,
               dvfs_bus.fcode_ack[c],
+              seq.settled_code(
+                  c, grant_now.grant[c]
+              ),
               grant_now.grant[c]
               ));
       end
