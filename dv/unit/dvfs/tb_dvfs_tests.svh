@@ -503,6 +503,52 @@ task automatic test_random(input int seed);
   check_settled("end");
 endtask
 
+// A guard that leaves no usable compute entry from the enable on. SAFE.FCODE
+// is the fcode of entry 0 and so the table top, which an unknown VCO code
+// would overrun by one, so the start-up rests one code lower with the VCO
+// code pinned there. The relock back up is an increase and is never allowed,
+// yet the start-up completes. Once the guard is lifted the clusters rise.
+localparam int NO_USABLE_GUARD = 216;
+localparam int NO_USABLE_REST  = 40_000;
+
+task automatic test_startup_no_usable();
+  int requests_before[NUM_CLUSTERS];
+
+  cfg.ll_guard[RAIL_COMPUTE] = NO_USABLE_GUARD;
+  if (cfg.any_usable() || cfg.table_top() != cfg.safe_fcode) error("guard leaves no case");
+  start_running();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("start-up with no usable entry");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(dvfs_bus.fcode_ack[c]) != cfg.safe_fcode - 1) begin
+      error($sformatf("cluster %0d at %0d, expected %0d", c, dvfs_bus.fcode_ack[c],
+                      cfg.safe_fcode - 1));
+    end
+  end
+
+  // At rest below the goal
+  for (int c = 0; c < NUM_CLUSTERS; c++) requests_before[c] = seq.count(SEQ_CLK_REQ, c);
+  wait_cycles(NO_USABLE_REST);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (seq.count(SEQ_CLK_REQ, c) != requests_before[c]) begin
+      error($sformatf("cluster %0d moved while no compute entry is usable", c));
+    end
+  end
+  check_settled("at rest with no usable entry");
+
+  // Guard lifted
+  cfg.ll_guard[RAIL_COMPUTE] = 0;
+  push_config();
+  wait_settled(SETTLE_LIMIT);
+  check_settled("guard lifted");
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(dvfs_bus.fcode_ack[c]) != cfg.safe_fcode) begin
+      error($sformatf("cluster %0d at %0d after the guard was lifted, expected %0d", c,
+                      dvfs_bus.fcode_ack[c], cfg.safe_fcode));
+    end
+  end
+endtask
+
 // ----------------------------------------------------------------------------
 // Selection
 // ----------------------------------------------------------------------------
@@ -521,6 +567,7 @@ task automatic run_test(input string name);
     "dvfs_final_fault":           test_final_fault();
     "dvfs_goal_below_top":        test_goal_below_top();
     "dvfs_pinned_relock":         test_pinned_relock();
+    "dvfs_startup_no_usable":     test_startup_no_usable();
     default: begin
       if ($sscanf(name, "dvfs_random_%d", seed) == 1) test_random(seed);
       else error($sformatf("unknown test %s", name));
