@@ -73,6 +73,7 @@ module lyr_dvfs
   fcode_t [NUM_CLUSTERS-1:0] fcode_want;
   fcode_t [NUM_CLUSTERS-1:0] req_eff;
   logic   [NUM_CLUSTERS-1:0] at_goal;
+  logic   [NUM_CLUSTERS-1:0] below_goal;
   logic   [NUM_CLUSTERS-1:0] clk_busy;
   logic   [NUM_CLUSTERS-1:0] clk_fault;
   logic   [NUM_CLUSTERS-1:0] bridge_req;
@@ -238,8 +239,13 @@ module lyr_dvfs
   // any compute lowering that is ready to go or waiting for the clusters,
   // and none is decided in an epoch tick.
   logic raise_en;
+  logic dip_mode;
 
   assign raise_en = fmax_floor_current && !lower_pending[RAIL_COMPUTE] && !tick.epoch_tick;
+
+  // A dip would move a cluster inside a climber pair, so only the modes
+  // without the climber dip
+  assign dip_mode = (cfg.arb_cfg.mode == MODE_FIXED) || (cfg.arb_cfg.mode == MODE_THERMAL);
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_clk
     fcode_t channel_grant;
@@ -262,7 +268,7 @@ module lyr_dvfs
         .issue_en     (issue_en),
         .ack_en       (ack_en),
         .raise_en     (raise_en),
-        .dip_en       (!safe_select[c]),
+        .dip_en       (dip_mode && !safe_select[c]),
         .fmax_floor   (fmax_floor),
         .top_fcode    (top_fcode),
         .fault_clear  (cfg.fault_clear),
@@ -281,6 +287,7 @@ module lyr_dvfs
         .fcode_want   (fcode_want[c]),
         .req_eff      (req_eff[c]),
         .at_goal      (at_goal[c]),
+        .below_goal   (below_goal[c]),
         .busy         (clk_busy[c]),
         .fault        (clk_fault[c]),
         .bridge_req   (bridge_req[c]),
@@ -294,13 +301,18 @@ module lyr_dvfs
   // Safe point reached
   // --------------------------------------------------------------------------
   // A cluster counts once it rests at its goal for SAFE.FCODE, which is one
-  // code lower when SAFE.FCODE itself would pass the table top.
+  // code lower when SAFE.FCODE itself would pass the table top. With no
+  // usable entry no increase can be requested, so a cluster resting below its
+  // goal counts too.
   logic [NUM_CLUSTERS-1:0] cluster_safe;
   logic [NUM_RAILS-1:0]    rail_safe;
+  logic                    none_usable;
+
+  assign none_usable = ({1'b0, cfg.vf[RAIL_COMPUTE][0].vcode} + {1'b0, guard_c}) > {1'b0, VCODE_MAX};
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cluster_safe[c] = clk_fault[c] || at_goal[c];
+      cluster_safe[c] = clk_fault[c] || at_goal[c] || (none_usable && below_goal[c]);
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_safe[r] = rail_fault[r] || (!rail_busy[r] && (vcode_ack[r] == grant.rail_target[r]));

@@ -35,6 +35,27 @@ localparam int     PORT_GUARD_FROM       = 190;
 localparam int     PORT_GUARD_TO         = 100;
 localparam longint PORT_QUIET_US         = 200;
 
+// Table with an entry on every even code from 2, so that a request for an
+// even code q covers one entry less than q + 1 would. SAFE.FCODE 2 pins every
+// cluster at 2, and a goal of 2 never dips. The slow relock lies between the
+// two clock timeouts and spans more than one short epoch.
+localparam int     PORT_PIN_FCODE_STEP   = 2;
+localparam int     PORT_PIN_SAFE         = 2;
+localparam int     PORT_PIN_FIRST        = 4;
+localparam int     PORT_PIN_NEXT         = 6;
+localparam int     PORT_PIN_DOUBLE       = 8;
+localparam int     PORT_PIN_LOCK         = 12_000;
+
+// Cap-and-climb from SAFE.FCODE 60, the fcode of compute entry 0, on a
+// table whose entries below 128 hold the whole climb
+localparam int     PORT_CLIMB_FCODE_BASE = 60;
+localparam int     PORT_CLIMB_FCODE_STEP = 6;
+localparam int     PORT_CLIMB_VCODE_BASE = 40;
+localparam int     PORT_CLIMB_VCODE_TENTHS = 58;
+localparam int     PORT_CLIMB_PAIRS      = 50;
+localparam int     PORT_CLIMB_MIN_JUDGED = 30;
+localparam string  PORT_CLIMB_SCENARIO   = "dv/tests/cases/seq_climb_low.scn";
+
 // ============================================================================
 // Stray acknowledges
 // ============================================================================
@@ -92,6 +113,118 @@ always @(negedge clk) begin
 end
 
 // ============================================================================
+// Climb watch
+// ============================================================================
+// Pairs are counted from the pair ticks at which the climber runs. From the
+// + settle point of each pair after the first to the pair's end no compute
+// command may be issued, unless a ceiling, a fault or the safe point was
+// seen in that pair. A request for g - 1 followed by one for g, with the
+// grant at g throughout, is a dip.
+bit     port_climb_watch;
+int     port_climb_pair;
+int     port_climb_us;
+bit     port_climb_held;
+bit     port_climb_waived;
+bit     port_climb_moved;
+int     port_climb_judged;
+int     port_climb_waived_pairs;
+int     port_climb_rail_moves;
+int     port_climb_dips;
+int     port_climb_requests;
+int     port_climb_highest;
+int     port_climb_grant       [NUM_CLUSTERS];
+int     port_climb_changes     [NUM_CLUSTERS];
+int     port_climb_last_code   [NUM_CLUSTERS];
+int     port_climb_last_change [NUM_CLUSTERS];
+logic   [NUM_CLUSTERS-1:0] port_climb_req_last;
+
+task automatic port_climb_watch_start();
+  port_climb_pair         = 0;
+  port_climb_us           = 0;
+  port_climb_held         = 1'b0;
+  port_climb_waived       = 1'b0;
+  port_climb_moved        = 1'b0;
+  port_climb_judged       = 0;
+  port_climb_waived_pairs = 0;
+  port_climb_rail_moves   = 0;
+  port_climb_dips         = 0;
+  port_climb_requests     = 0;
+  port_climb_highest      = 0;
+  port_climb_req_last     = freq_req;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    port_climb_grant[c]       = int'(u_dut.grant_bus.grant[c]);
+    port_climb_changes[c]     = 0;
+    port_climb_last_code[c]   = -1;
+    port_climb_last_change[c] = -1;
+  end
+  port_climb_watch = 1'b1;
+endtask
+
+initial port_climb_watch = 1'b0;
+
+always @(posedge clk) begin
+  int  grant;
+  int  code;
+  bit  pair_tick;
+  bit  disturbed;
+
+  if (port_climb_watch && rst_n === 1'b1) begin
+    // Requests against steady grants
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      grant = int'(u_dut.grant_bus.grant[c]);
+      if (grant != port_climb_grant[c]) begin
+        port_climb_grant[c] = grant;
+        port_climb_changes[c]++;
+      end
+      if (freq_req[c] === 1'b1 && !port_climb_req_last[c]) begin
+        code = int'(freq_code[c]);
+        port_climb_requests++;
+        if (code > port_climb_highest) port_climb_highest = code;
+        if (code == port_climb_last_code[c] + 1 && grant == code &&
+            port_climb_last_change[c] == port_climb_changes[c]) begin
+          port_climb_dips++;
+          error($sformatf("cluster %0d dipped: requests %0d then %0d with its grant at %0d", c,
+                          port_climb_last_code[c], code, grant));
+        end
+        port_climb_last_code[c]   = code;
+        port_climb_last_change[c] = (grant == code + 1) ? port_climb_changes[c] : -1;
+      end
+    end
+    port_climb_req_last = freq_req;
+
+    // Rail held from the + settle point to the end of the pair
+    disturbed = (u_dut.limit_bus.ceil_active === 1'b1) || (u_dut.telem_bus.oc_active === 1'b1) ||
+                (u_dut.dvfs_bus.clk_fault != '0) || (u_dut.dvfs_bus.safe_active === 1'b1);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (int'(u_dut.therm_bus.ceiling[c]) != 255) disturbed = 1'b1;
+    end
+    if (disturbed) port_climb_waived = 1'b1;
+    pair_tick = (u_dut.tick_bus.epoch_tick === 1'b1) && (u_dut.tick_bus.pair_phase !== 1'b1) &&
+                (u_dut.climb_bus.running === 1'b1);
+    if (pair_tick) begin
+      if (port_climb_held && port_climb_waived) port_climb_waived_pairs++;
+      else if (port_climb_held) port_climb_judged++;
+      port_climb_pair++;
+      port_climb_us     = 0;
+      port_climb_held   = 1'b0;
+      port_climb_waived = disturbed;
+      port_climb_moved  = 1'b0;
+    end else if (u_dut.tick_bus.us_tick === 1'b1 && port_climb_pair > 0) begin
+      port_climb_us++;
+      if (port_climb_us == CLB_SETTLE_US && port_climb_pair >= 2) port_climb_held = 1'b1;
+    end
+    if (port_climb_held && reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
+      port_climb_rail_moves++;
+      if (!port_climb_waived && !port_climb_moved) begin
+        error($sformatf("pair %0d: compute commanded to %0d %0d us after its pair tick",
+                        port_climb_pair, reg_vcode[RAIL_COMPUTE], port_climb_us));
+      end
+      port_climb_moved = 1'b1;
+    end
+  end
+end
+
+// ============================================================================
 // Helpers
 // ============================================================================
 function automatic vf_table_t port_steep_table();
@@ -122,6 +255,24 @@ function automatic vf_table_t port_entry_40_table();
   for (int i = 0; i < VF_ENTRIES; i++) begin
     entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + PORT_ENTRY_VCODE_STEP * i);
     entries[i].fcode = FCODE_W'(PORT_ENTRY_FCODE_BASE + PORT_ENTRY_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
+function automatic vf_table_t port_pin_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(SEQ_LOW_VCODE_BASE + PORT_ENTRY_VCODE_STEP * i);
+    entries[i].fcode = FCODE_W'(PORT_PIN_SAFE + PORT_PIN_FCODE_STEP * i);
+  end
+  return entries;
+endfunction
+
+function automatic vf_table_t port_climb_table();
+  vf_table_t entries;
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    entries[i].vcode = VCODE_W'(PORT_CLIMB_VCODE_BASE + (PORT_CLIMB_VCODE_TENTHS * i) / 10);
+    entries[i].fcode = FCODE_W'(PORT_CLIMB_FCODE_BASE + PORT_CLIMB_FCODE_STEP * i);
   end
   return entries;
 endfunction
@@ -195,6 +346,122 @@ task automatic port_expect_invariants(input string where);
     error($sformatf("%s: invariant violated", where));
   end
 endtask
+
+typedef int port_code_list_t [$];
+
+// Compute commands issued after a cycle, from the pin history
+function automatic port_code_list_t port_compute_issues(input longint after);
+  port_code_list_t codes;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_REG_ISSUE && seq_ref.history[n].index == RAIL_COMPUTE &&
+        seq_ref.history[n].cycle > after) begin
+      codes.push_back(seq_ref.history[n].code);
+    end
+  end
+  return codes;
+endfunction
+
+function automatic port_code_list_t port_requests(input int cluster, input longint after);
+  port_code_list_t codes;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_CLK_REQ && seq_ref.history[n].index == cluster &&
+        seq_ref.history[n].cycle > after) begin
+      codes.push_back(seq_ref.history[n].code);
+    end
+  end
+  return codes;
+endfunction
+
+// Cycle of the last acknowledge of a code on any cluster, or -1
+function automatic longint port_last_ack(input int code);
+  longint last = -1;
+  foreach (seq_ref.history[n]) begin
+    if (seq_ref.history[n].kind == SEQ_CLK_ACK && seq_ref.history[n].code == code) begin
+      last = seq_ref.history[n].cycle;
+    end
+  end
+  return last;
+endfunction
+
+function automatic string port_list_text(input port_code_list_t codes);
+  string text = "";
+  foreach (codes[n]) text = {text, $sformatf(" %0d", codes[n])};
+  return (codes.size() == 0) ? " none" : text;
+endfunction
+
+task automatic port_expect_list(input string where, input port_code_list_t seen,
+                                input port_code_list_t expected);
+  if (seen != expected) begin
+    error($sformatf("%s:%s, expected%s", where, port_list_text(seen), port_list_text(expected)));
+  end
+endtask
+
+// Only the highest command is judged, because the arbiter's lag behind a
+// new grant can add a short-lived target on the way
+task automatic port_expect_highest(input string where, input port_code_list_t seen,
+                                   input int expected);
+  int highest = -1;
+  foreach (seen[n]) if (seen[n] > highest) highest = seen[n];
+  if (highest != expected) begin
+    error($sformatf("%s:%s, highest expected %0d", where, port_list_text(seen), expected));
+  end
+endtask
+
+task automatic port_expect_requests(input string where, input longint after,
+                                    input port_code_list_t expected);
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    port_expect_list($sformatf("%s: cluster %0d requested", where, c), port_requests(c, after),
+                     expected);
+  end
+endtask
+
+task automatic port_expect_compute(input string where, input int target, input int acked);
+  logic [31:0] rail;
+  apb_read_ok(ADDR_RAIL_STATUS, rail);
+  if (int'(rail[23:16]) != target || int'(rail[7:0]) != acked) begin
+    error($sformatf("%s: compute target %0d and rail %0d, expected %0d and %0d", where,
+                    rail[23:16], rail[7:0], target, acked));
+  end
+endtask
+
+// Waits until every cluster shows a request for the code, then commits new
+// FIXED codes, which must land before any of those requests is answered
+task automatic port_commit_during(input int code, input int next_code);
+  longint start = cycle_count;
+  bit     all_up;
+  do begin
+    @(posedge clk);
+    all_up = 1'b1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!seq_ref.requesting[c] || seq_ref.request_code[c] != code) all_up = 1'b0;
+    end
+  end while (!all_up && cycle_count - start < SEQ_SETTLE_LIMIT);
+  if (!all_up) error($sformatf("the clusters never requested %0d together", code));
+  seq_write_fixed(port_codes(next_code));
+  commit_and_wait();
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (!seq_ref.requesting[c] || seq_ref.request_code[c] != code) begin
+      error($sformatf("cluster %0d finished its request for %0d before FIXED %0d was committed",
+                      c, code, next_code));
+    end
+  end
+endtask
+
+// Even-code table, guard 0 and short epochs, every relock slow
+task automatic port_pinned_prepare();
+  set_max_cycles(8_000_000);
+  port_no_load_line();
+  seq_prepare_tables(port_pin_table(), default_vf_table(), PORT_PIN_SAFE, 0);
+  seq_clock_start(seq_cfg.table_top());
+  seq_short_epochs();
+  commit_and_wait();
+  for (int c = 0; c < NUM_CLUSTERS; c++) seq_lock_cycles[c] = PORT_PIN_LOCK;
+endtask
+
+// Guarded code of the lowest compute entry that covers a frequency code
+function automatic int port_cover(input int fcode);
+  return seq_cfg.compute_code_for(fcode);
+endfunction
 
 // ============================================================================
 // Stray acknowledge in the command or request cycle
@@ -449,6 +716,92 @@ task automatic test_port_hop_below_128_timeout();
 endtask
 
 // ============================================================================
+// Requests from a pinned VCO code
+// ============================================================================
+// Each enable pins every cluster at 2, and FIXED 4 (2 x 2) then pins it at 4
+// with effective code 5. Further FIXED codes are committed while a request
+// is open, so that each is requested at the acknowledge, never from rest.
+// From 4, a request for 6 is exact: the rail stays at entry 2 (48) and never
+// rises to entry 3 (52) for 7. After the next enable the clusters go from 4
+// to 8 (effective 9, rail at entry 4) and then down to 6, which is exact from
+// 8: the rail comes down straight to entry 2, without the stop at entry 3.
+// No dip follows either request. Every relock outlasts HOP_TMO.
+task automatic test_port_pinned_exact_relock();
+  longint          start_acks;
+  longint          double_acks;
+  port_code_list_t expected;
+
+  port_pinned_prepare();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  start_acks = port_last_ack(PORT_PIN_SAFE);
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_NEXT);
+  seq_wait_settled();
+  seq_check_settled("6 from 4");
+  port_expect_highest("compute commands after the start-up", port_compute_issues(start_acks),
+                      port_cover(PORT_PIN_NEXT));
+  expected = '{PORT_PIN_FIRST, PORT_PIN_NEXT};
+  port_expect_requests("6 from 4", start_acks, expected);
+  port_expect_all_at("6 from 4", PORT_PIN_NEXT, 1'b1);
+  port_expect_compute("6 from 4", port_cover(PORT_PIN_NEXT), port_cover(PORT_PIN_NEXT));
+  port_expect_no_clock_fault("6 from 4");
+
+  // Pinned at 8, then a decrease below it
+  seq_disable();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_DOUBLE);
+  port_commit_during(PORT_PIN_DOUBLE, PORT_PIN_NEXT);
+  seq_wait_settled();
+  seq_check_settled("6 from 8");
+  double_acks = port_last_ack(PORT_PIN_DOUBLE);
+  expected    = '{port_cover(PORT_PIN_NEXT)};
+  port_expect_list("compute commands after the acknowledges of 8",
+                   port_compute_issues(double_acks), expected);
+  expected = '{PORT_PIN_NEXT};
+  port_expect_requests("after the acknowledges of 8", double_acks, expected);
+  port_expect_all_at("6 from 8", PORT_PIN_NEXT, 1'b1);
+  port_expect_compute("6 from 8", port_cover(PORT_PIN_NEXT), port_cover(PORT_PIN_NEXT));
+  port_expect_no_clock_fault("6 from 8");
+  port_expect_at_rest("6 from 8");
+  port_expect_invariants("pinned exact relocks");
+endtask
+
+// From 4 a request for 8 keeps the effective code 9, so the rail rises to
+// entry 4 (56) rather than entry 3. From 8 a request for 4 keeps 5: the rail
+// comes down to entry 2 (48) rather than entry 1. The channel then rests
+// pinned at its goal 4 in fixed mode and dips through 3, after which the rail
+// reaches entry 1 (44).
+task automatic test_port_pinned_double_half();
+  longint          start_acks;
+  port_code_list_t expected;
+
+  port_pinned_prepare();
+  seq_fixed_all(PORT_PIN_FIRST);
+  seq_enable();
+  start_acks = port_last_ack(PORT_PIN_SAFE);
+  port_commit_during(PORT_PIN_FIRST, PORT_PIN_DOUBLE);
+  port_commit_during(PORT_PIN_DOUBLE, PORT_PIN_FIRST);
+  port_expect_compute("request for 8 open", port_cover(PORT_PIN_DOUBLE + 1),
+                      port_cover(PORT_PIN_DOUBLE + 1));
+  seq_wait_settled();
+  seq_check_settled("4 from 8");
+  port_expect_highest("compute commands after the start-up", port_compute_issues(start_acks),
+                      port_cover(PORT_PIN_DOUBLE + 1));
+  expected = '{port_cover(PORT_PIN_FIRST + 1), port_cover(PORT_PIN_FIRST)};
+  port_expect_list("compute commands after the acknowledges of 8",
+                   port_compute_issues(port_last_ack(PORT_PIN_DOUBLE)), expected);
+  expected = '{PORT_PIN_FIRST, PORT_PIN_DOUBLE, PORT_PIN_FIRST, PORT_PIN_FIRST - 1,
+               PORT_PIN_FIRST};
+  port_expect_requests("4 from 8", start_acks, expected);
+  port_expect_all_at("4 from 8", PORT_PIN_FIRST, 1'b1);
+  port_expect_compute("4 from 8", port_cover(PORT_PIN_FIRST), port_cover(PORT_PIN_FIRST));
+  port_expect_no_clock_fault("4 from 8");
+  port_expect_at_rest("4 from 8");
+  port_expect_invariants("pinned double and half");
+endtask
+
+// ============================================================================
 // Guard commit against a waiting lowering
 // ============================================================================
 // Every cluster relocks from 190 to 100 with guard 0 and the rail at 166.
@@ -547,6 +900,104 @@ task automatic test_port_guard_commit_lowering();
 endtask
 
 // ============================================================================
+// Cap-and-climb below 128
+// ============================================================================
+// Reference plant and firmware of the draws on the low table, enabled
+// straight into cap-and-climb, so that every cluster leaves the start-up
+// pinned at SAFE.FCODE 60 and the climber starts from there
+task automatic port_climb_setup();
+  vf_table_t compute;
+  vf_table_t uncore;
+  compute = port_climb_table();
+  uncore  = draw_uncore_table();
+  load_scenario(PORT_CLIMB_SCENARIO);
+  set_max_cycles(longint'(u_plant.scenario_real("run_us", 2000.0)) * CYCLES_PER_US);
+  pwr_align_samples();
+
+  program_vf_tables(compute, uncore);
+  set_safe(FCODE_W'(PORT_CLIMB_FCODE_BASE), compute[0].vcode, uncore[0].vcode);
+  pwr_arb_cfg = new();
+  for (int i = 0; i < VF_ENTRIES; i++) begin
+    pwr_arb_cfg.set_entry(RAIL_COMPUTE, i, int'(compute[i].vcode), int'(compute[i].fcode));
+    pwr_arb_cfg.set_entry(RAIL_UNCORE, i, int'(uncore[i].vcode), int'(uncore[i].fcode));
+  end
+  pwr_arb_cfg.uncore_sel    = PWR_UNCORE_SEL;
+  pwr_arb_cfg.safe_fcode    = PORT_CLIMB_FCODE_BASE;
+  pwr_arb_cfg.safe_vcode[0] = int'(compute[0].vcode);
+  pwr_arb_cfg.safe_vcode[1] = int'(uncore[0].vcode);
+  pwr_arb_cfg.mode          = MODE_CLIMB;
+  seq_cfg.vf_vcode          = pwr_arb_cfg.vf_vcode;
+  seq_cfg.vf_fcode          = pwr_arb_cfg.vf_fcode;
+  seq_cfg.uncore_sel        = PWR_UNCORE_SEL;
+  seq_cfg.safe_fcode        = PORT_CLIMB_FCODE_BASE;
+  seq_cfg.safe_vcode        = pwr_arb_cfg.safe_vcode;
+  seq_cfg.mode              = MODE_CLIMB;
+  pwr_arb                   = new(pwr_arb_cfg);
+
+  clb_write_mode(MODE_CLIMB);
+  apb_write_ok(ADDR_TIMEBASE, (32'(CLB_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
+                              (32'(CYCLES_PER_US) << TIMEBASE_CPU_LSB));
+  apb_write_ok(ADDR_RAIL_CFG, {4'(PWR_SLEW), 4'(PWR_SLEW), 3'b0, 5'(PWR_UNCORE_SEL), 8'h0, 8'h0});
+  apb_write_ok(ADDR_QUIET, 32'(PWR_QUIET));
+  apb_write_ok(ADDR_CLK_TMO, 32'(DRAW_HOP_TMO) | (32'(DRAW_RELOCK_TMO) << 16));
+  seq_cfg.quiet      = PWR_QUIET;
+  seq_cfg.hop_tmo    = DRAW_HOP_TMO;
+  seq_cfg.relock_tmo = DRAW_RELOCK_TMO;
+  clb_cfg      = clb_default_config();
+  clb_cfg.mode = MODE_CLIMB;
+  clb_write_config(clb_cfg);
+
+  // Activity lane 0 only, and no leakage
+  draw_proxy_config();
+  for (int k = 0; k < NUM_ACT; k++) begin
+    apb_write_ok(word(ADDR_ACT_WEIGHT0, k), (k == 0) ? 32'(DRAW_ACT_WEIGHT) : 32'h0);
+  end
+  for (int i = 0; i < LEAK_V_POINTS * LEAK_T_POINTS; i++) begin
+    apb_write_ok(word(ADDR_LEAK0, i), 32'h0);
+  end
+  prx_write_config(prx_cfg);
+
+  draw_limit_config(int'(u_plant.scenario_real("cap_units", 262143.0)));
+  pwr_commit(pwr_cfg);
+  u_plant.u_invariants.drain_cycles = seq_cfg.drain_cycles();
+
+  seq_ref.start_up();
+  seq_monitor_on = 1'b1;
+  clb_check_on   = 1'b1;
+  port_climb_watch_start();
+  pwr_monitor_on = 1'b1;
+  pwr_enable();
+  u_plant.u_invariants.arm();
+  clb_epoch_index = 0;
+endtask
+
+// Memory-bound clusters with knees at codes 81 to 98 climb from 60 under a
+// cap they never meet. No cluster may dip, and from the second pair on the
+// compute rail may not move after the + settle point. Every request stays
+// below 128, where the VCO codes start pinned.
+task automatic test_port_climb_low_no_dip();
+  port_climb_setup();
+  clb_run_pairs(PORT_CLIMB_PAIRS);
+  port_climb_watch = 1'b0;
+  note($sformatf("%0d requests up to code %0d, %0d dips, %0d pairs judged, %0d waived, %0d %s",
+                 port_climb_requests, port_climb_highest, port_climb_dips, port_climb_judged,
+                 port_climb_waived_pairs, port_climb_rail_moves,
+                 "compute commands after a settle point"));
+  if (port_climb_judged < PORT_CLIMB_MIN_JUDGED) begin
+    error($sformatf("only %0d pairs judged, %0d needed", port_climb_judged,
+                    PORT_CLIMB_MIN_JUDGED));
+  end
+  if (port_climb_highest >= 128) begin
+    error($sformatf("a cluster requested %0d, above the codes this row covers",
+                    port_climb_highest));
+  end
+  if (port_climb_highest <= PORT_CLIMB_FCODE_BASE) error("no cluster climbed");
+  port_expect_no_clock_fault("climb below 128");
+  port_expect_invariants("climb below 128");
+  clb_finish_checks(PORT_CLIMB_PAIRS);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 task automatic run_seq_ports_test(input string name, output bit found);
@@ -558,6 +1009,9 @@ task automatic run_seq_ports_test(input string name, output bit found);
     "port_fixed_on_entry_40":      test_port_fixed_on_entry_40();
     "port_hop_below_128_timeout":  test_port_hop_below_128_timeout();
     "port_guard_commit_lowering":  test_port_guard_commit_lowering();
+    "port_pinned_exact_relock":    test_port_pinned_exact_relock();
+    "port_pinned_double_half":     test_port_pinned_double_half();
+    "port_climb_low_no_dip":       test_port_climb_low_no_dip();
     default:                       found = 1'b0;
   endcase
   if (found) seq_plant_errors();
