@@ -355,27 +355,99 @@ endtask
 // ============================================================================
 // Energy-efficiency target on the memory-bound draw
 // ============================================================================
+// Both runs have every limit at the field's top, far above the power of the
+// fixed top point, because a binding cap would turn the reference into the
+// optimum under that cap
+localparam int unsigned DRAW_EFFIC_LIMIT = 'h3FFFF;
+
+// The proxy's voltage map at the scenario's two map points, in sample codes
+task automatic draw_check_vmap();
+  logic [31:0] data;
+  real         v_lsb;
+  int          slope;
+  int          offset;
+  int          code;
+  int          mapped;
+  real         plant_lsb;
+  apb_read_ok(active_of(ADDR_PROXY_VMAP), data);
+  slope  = int'(data[15:0]);
+  offset = int'(data[27:16]);
+  v_lsb  = u_plant.scenario_real("sense_v_full", 0.0) / 4095.0;
+  for (int n = 0; n < 2; n++) begin
+    code      = int'(u_plant.scenario_real(n == 0 ? "vmap_low_code" : "vmap_high_code", 0.0));
+    plant_lsb = u_plant.scenario_real(n == 0 ? "vmap_low_v" : "vmap_high_v", 0.0) / v_lsb;
+    mapped    = offset + ((code * slope) >> 8);
+    note($sformatf("PROXY_VMAP slope %0d offset %0d: code %0d maps to %0d, plant %0.1f", slope,
+                   offset, code, mapped, plant_lsb));
+    if (v_lsb <= 0.0 || real'(mapped) < plant_lsb - 1.0 || real'(mapped) > plant_lsb + 1.0) begin
+      error($sformatf("PROXY_VMAP maps code %0d to %0d, the plant's voltage is %0.1f", code,
+                      mapped, plant_lsb));
+    end
+  end
+endtask
+
 // The fixed top point is measured first, then every pair from the one that
 // ends by epoch 60 up to the hold epoch must meet both figures
 task automatic test_draw_effic(input string name);
-  real fixed_tput;
-  real fixed_energy;
-  real saving_pct;
-  real loss_pct;
-  real worst_saving;
-  real worst_loss;
-  int  top;
-  int  pairs;
+  real         fixed_tput;
+  real         fixed_energy;
+  real         fixed_units;
+  real         unit_w;
+  real         saving_pct;
+  real         loss_pct;
+  real         worst_saving;
+  real         worst_loss;
+  int          top;
+  int          pairs;
+  longint      ceiling_cycles;
+  longint      reference_cycles;
+  int          off_top;
+  logic [31:0] status;
   top = 128 + 5 * DRAW_TOP_ENTRY;
   draw_setup(name, MODE_FIXED);
+  draw_check_vmap();
+
+  // Reference run at the top with no cap
+  draw_limit_config(DRAW_EFFIC_LIMIT);
+  pwr_write_limits(pwr_cfg);
   apb_write_ok(ADDR_FIXED0, {4{8'(top)}});
   apb_write_ok(ADDR_FIXED1, {4{8'(top)}});
   clb_commit();
-  clb_wait_epochs(6);
-  clb_measure(10, fixed_tput, fixed_energy);
-  clb_enter_mode(MODE_EFFIC);
-  note($sformatf("fixed top point %0.1f ops/ns at %0.4f W per op/ns", fixed_tput, fixed_energy));
+  ceiling_cycles   = 0;
+  reference_cycles = 0;
+  fork
+    begin
+      clb_wait_epochs(6);
+      clb_measure(10, fixed_tput, fixed_energy);
+    end
+    forever begin
+      @(posedge clk);
+      reference_cycles++;
+      if (u_dut.limit_bus.ceil_active !== 1'b0) ceiling_cycles++;
+    end
+  join_any
+  disable fork;
+  apb_read_ok(ADDR_STATUS, status);
+  off_top = 0;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (int'(u_dut.dvfs_bus.fcode_ack[c]) != top) off_top++;
+  end
+  unit_w      = u_plant.scenario_real("sense_v_full", 0.0) / 4095.0 *
+                u_plant.scenario_real("sense_i_full", 0.0) / 4095.0 * 16777216.0 /
+                real'(pwr_cfg.gain[0]);
+  fixed_units = fixed_tput * fixed_energy / unit_w;
+  note($sformatf("fixed top point %0.1f ops/ns at %0.4f W per op/ns, %0.0f units, limits %0d",
+                 fixed_tput, fixed_energy, fixed_units, DRAW_EFFIC_LIMIT));
+  note($sformatf("CEIL_ACTIVE high in %0d of %0d cycles of the reference run, STATUS 0x%08h",
+                 ceiling_cycles, reference_cycles, status));
+  if (ceiling_cycles != 0 || status[STATUS_CEIL_ACTIVE]) begin
+    error("limiter ceiling active in the reference run");
+  end
+  if (off_top != 0) begin
+    error($sformatf("%0d clusters off code %0d in the reference run", off_top, top));
+  end
 
+  clb_enter_mode(MODE_EFFIC);
   worst_saving = 100.0;
   worst_loss   = -100.0;
   pairs        = 0;
@@ -399,9 +471,10 @@ task automatic test_draw_effic(input string name);
     end
   join_any
   disable fork;
-  $display("METRIC %s_effic_saving_pct %0.2f %% target %0.0f", name, worst_saving,
-           CLB_SAVING_TARGET);
-  $display("METRIC %s_effic_loss_pct %0.2f %% target %0.0f", name, worst_loss, CLB_LOSS_LIMIT);
+  $display("METRIC %s_effic_saving_pct%s %0.2f %% target %0.0f", name, clb_seed_tag,
+           worst_saving, CLB_SAVING_TARGET);
+  $display("METRIC %s_effic_loss_pct%s %0.2f %% target %0.0f", name, clb_seed_tag, worst_loss,
+           CLB_LOSS_LIMIT);
   note($sformatf("%0d pairs measured from epoch %0d to %0d", pairs, CLB_OPT_EPOCHS,
                  CLB_HOLD_EPOCHS));
   if (pairs == 0) error("no pair measured");
