@@ -146,7 +146,7 @@ endfunction
 function automatic void draw_proxy_config();
   real v_lsb;
   prx_default_config();
-  v_lsb = u_plant.scenario_real("sense_v_full", 1.5) / 4095.0;
+  v_lsb = u_plant.scenario_real("sense_v_full", lyr_plant_pkg::SAMPLE_V_LSB * 4095.0) / 4095.0;
   prx_cfg.vmap_slope  = int'(u_plant.volts_per_code / v_lsb * 256.0 + 0.5);
   prx_cfg.vmap_offset = int'(u_plant.volts_base / v_lsb + 0.5);
   prx_cfg.base_power  = 0;
