@@ -2924,8 +2924,9 @@ H``, H takes ``H_I``. While compute telemetry is stale its samples hold their
 last fresh values, so the current term is left out and H is the power term
 alone. The power term then counts the proxy's rail estimate through the
 limiter's total, and the limiter's ceiling still watches the held current.
-The guard band keeps the climber's last step below the level at which the
-ceiling falls, which is the limit itself.
+The budget counts from L − G, which is also the level above which a window
+channel of the limiter is over (section 9.4). A climber settled at its budget
+can therefore meet the ceiling when a sample rises past L − G.
 
 A crossing up raises the rail, and at a higher voltage the same current
 limit allows more power. In cap-and-climb mode the fit of a crossing up
