@@ -704,3 +704,51 @@ predicts pair by pair.
        to be measured in 6 of the 8 pairs and to step in exactly the pairs
        in which the model steps them.
 
+7 Mode changes and the VCO state
+================================
+
+The findings below came from runs at the ports on the reference plant and on
+the sequencer's port rows after layout. Each changes the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Thirty epochs of thermal-only mode on the compute draw of the reference
+       plant, 38 % over its cap, then cap-and-climb. The ceiling, evaluated
+       although no grant used it, had fallen to CEIL_FLOOR, every cluster
+       started under it at 16, and the pair ending by epoch 60 reached
+       79.3 % of the optimum.
+     - High
+     - The ceiling is inactive in thermal-only mode, its overshoots are
+       cleared there, and a commit of thermal-only mode releases it
+       (section 9.4 of the interface specification).
+     - ``thermal_only_ceiling_idle``, ``thermal_only_commit_releases``,
+       ``climb_draw_compute_from_thermal``,
+       ``climb_draw_hetero_from_thermal``.
+   * - M2
+     - A cluster whose VCO code was pinned below 128 dipped one code and back
+       while at rest, in cap-and-climb mode too, so clusters moved inside the
+       first pairs of a climb from low codes.
+     - Medium
+     - From a pinned code p every request that is neither a shift of p nor
+       shifts to p is an exact relock, so the climber's first move makes the
+       VCO code known, and only fixed and thermal-only modes dip (section
+       10.3).
+     - ``port_pinned_exact_relock``, ``port_pinned_double_half``,
+       ``port_climb_low_no_dip``, ``dvfs_pinned_relock``.
+   * - M3
+     - With M2's rule, a start-up under a guard that leaves no usable entry
+       pinned the clusters at SAFE.FCODE − 1 and then wanted SAFE.FCODE, an
+       exact relock and an increase that is never allowed, so STATUS.RUNNING
+       was never set.
+     - Low
+     - While no compute entry is usable a cluster resting below its goal
+       counts as safe (section 10.5).
+     - ``guard_commit_no_usable_entry``, ``dvfs_startup_no_usable``.
