@@ -707,8 +707,8 @@ predicts pair by pair.
 7 Mode changes and the VCO state
 ================================
 
-The findings below came from runs at the ports on the reference plant and on
-the sequencer's port rows after layout. Each changes the specification.
+The findings below came from runs at the ports and from the regression. Each
+changes the specification.
 
 .. list-table::
    :header-rows: 1
