@@ -129,6 +129,7 @@ bit     port_climb_moved;
 int     port_climb_judged;
 int     port_climb_waived_pairs;
 int     port_climb_rail_moves;
+int     port_climb_rail_starts;
 int     port_climb_dips;
 int     port_climb_requests;
 int     port_climb_highest;
@@ -147,6 +148,7 @@ task automatic port_climb_watch_start();
   port_climb_judged       = 0;
   port_climb_waived_pairs = 0;
   port_climb_rail_moves   = 0;
+  port_climb_rail_starts  = 0;
   port_climb_dips         = 0;
   port_climb_requests     = 0;
   port_climb_highest      = 0;
@@ -212,6 +214,9 @@ always @(posedge clk) begin
     end else if (u_dut.tick_bus.us_tick === 1'b1 && port_climb_pair > 0) begin
       port_climb_us++;
       if (port_climb_us == CLB_SETTLE_US && port_climb_pair >= 2) port_climb_held = 1'b1;
+    end
+    if (!port_climb_held && port_climb_pair >= 2 && reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
+      port_climb_rail_starts++;
     end
     if (port_climb_held && reg_cmd_valid[RAIL_COMPUTE] === 1'b1) begin
       port_climb_rail_moves++;
@@ -391,7 +396,9 @@ endfunction
 
 task automatic port_expect_list(input string where, input port_code_list_t seen,
                                 input port_code_list_t expected);
-  if (seen != expected) begin
+  bit same = (seen.size() == expected.size());
+  foreach (seen[n]) if (same && seen[n] != expected[n]) same = 1'b0;
+  if (!same) begin
     error($sformatf("%s:%s, expected%s", where, port_list_text(seen), port_list_text(expected)));
   end
 endtask
@@ -979,10 +986,11 @@ task automatic test_port_climb_low_no_dip();
   port_climb_setup();
   clb_run_pairs(PORT_CLIMB_PAIRS);
   port_climb_watch = 1'b0;
-  note($sformatf("%0d requests up to code %0d, %0d dips, %0d pairs judged, %0d waived, %0d %s",
+  note($sformatf("%0d requests up to code %0d, %0d dips, %0d pairs judged, %0d waived",
                  port_climb_requests, port_climb_highest, port_climb_dips, port_climb_judged,
-                 port_climb_waived_pairs, port_climb_rail_moves,
-                 "compute commands after a settle point"));
+                 port_climb_waived_pairs));
+  note($sformatf("compute commands: %0d at pair starts, %0d after a settle point",
+                 port_climb_rail_starts, port_climb_rail_moves));
   if (port_climb_judged < PORT_CLIMB_MIN_JUDGED) begin
     error($sformatf("only %0d pairs judged, %0d needed", port_climb_judged,
                     PORT_CLIMB_MIN_JUDGED));
@@ -992,6 +1000,7 @@ task automatic test_port_climb_low_no_dip();
                     port_climb_highest));
   end
   if (port_climb_highest <= PORT_CLIMB_FCODE_BASE) error("no cluster climbed");
+  if (port_climb_rail_starts == 0) error("the compute rail never moved between pairs");
   port_expect_no_clock_fault("climb below 128");
   port_expect_invariants("climb below 128");
   clb_finish_checks(PORT_CLIMB_PAIRS);
