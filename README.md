@@ -78,7 +78,8 @@ in [formal/README.rst](formal/README.rst).
 - Limiter: three exponentially weighted windows (50 µs to 1 s), a compute
   current filter, headroom, and a fast frequency ceiling that watches all
   three windows and the current and starts from the highest code a cluster
-  holds or is being moved to. λ is the climber's price of a watt: it moves
+  holds or is being moved to. The ceiling is inactive in thermal-only mode,
+  whose grants do not use it. λ is the climber's price of a watt: it moves
   once per pair by the climber's asks less its headroom, and is held at its
   floor while no climbing mode runs. The compute power falls back to the
   proxy's rail estimate while the compute telemetry is stale.
@@ -104,7 +105,9 @@ in [formal/README.rst](formal/README.rst).
 - Sequencer: two rail controllers and eight clock channels running
   concurrently, voltage before frequency on the way up and after it on the way
   down, one code in flight per rail with retries and an acknowledge drain
-  time, divider hops and relocks with VCO tracking, the throttle bridge,
+  time, divider hops and relocks with VCO tracking (a code pinned after an
+  enable becomes known at the first exact relock, and at rest in fixed and
+  thermal-only modes by a dip of one code), the throttle bridge,
   deferral of increases during droop, clock and regulator faults, and the
   safe point.
 - Reset: synchronous, with every output idle in each cycle with `rst_n` low,
@@ -237,15 +240,15 @@ requirements' figures.
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
 | One-cycle resets in the cycle after a CTRL.EN write (0 to 2 cycles late), at the epoch tick that takes a pending commit and in the cycle after it, each followed by every register against its reset value (`reset_1cyc_events`) | passes in the simulator and in Verilator with every bound checker bound; with the checkers of the earlier tree it fails on `a_active_loaded`, `a_commit_done_irq` and `a_irq_set_wins` | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 143.0 / 142.2 / 156.3 / 156.2, u_proxy 266.4 / 266.6 / 254.7 / 285.5, u_limit 298.5 / 197.0 / 283.2 / 260.6, u_dvfs 168.6 / 249.2 / 111.3 / 210.3, u_regs 476.7 / 418.1 / 445.5 / 437.8, u_therm 329.4 / 470.7 / 470.9 / 457.4, u_timebase 412.3 / 284.3 / 329.1 / 316.9, u_log 300.9 / 417.6 / 415.3 / 318.6, u_arb 565.1 / 434.0 / 283.4 / 323.1, u_telem 537.4 / 510.3 / 589.4 / 601.2, u_droop 1014.5 / 994.8 / 969.6 / 975.9, ports 600.3 / 598.5 / 593.0 / 725.8 ps | positive; u_climb at least +100 ps | `make synth` |
-| Flops per unit | u_climb 9163, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,280 in all) | none given | `make synth` |
-| Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 86 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign twins as a range, 77 to 86) | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route | die 51,145 µm², core 50,160 µm², utilization 47.3 %, 172,289 cells, 28,280 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +490.0 ps at WC, hold WNS +16.9 ps at BC; setup +836.9 ps at BC, hold +45.5 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 83: 30 flop to flop, 52 flop to RAM macro, 1 from the port `freq_ack` | none given | `make pnr` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 168.8 / 172.8 / 124.2 / 166.0, u_proxy 256.7 / 267.9 / 269.2 / 270.7, u_limit 264.0 / 222.4 / 291.0 / 240.7, u_dvfs 22.4 / 241.7 / 35.9 / 47.2, u_regs 407.3 / 416.7 / 467.1 / 447.2, u_therm 418.0 / 440.8 / 374.4 / 443.0, u_timebase 307.2 / 326.0 / 392.9 / 309.2, u_log 409.3 / 244.8 / 346.4 / 381.2, u_arb 432.8 / 342.7 / 436.6 / 385.3, u_telem 559.7 / 657.1 / 617.3 / 621.4, u_droop 938.6 / 984.9 / 947.1 / 990.0, ports 543.7 / 692.1 / 588.7 / 686.5 ps | positive; u_climb at least +100 ps | `make synth` |
+| Flops per unit | u_climb 9170, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,287 in all) | none given | `make synth` |
+| Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 79 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign twins as a range, 77 to 86) | every difference listed | `make synth` |
+| Layout, whole block, ASAP7, 400 MHz, after route, RTL of commit cfc5de6 (unchanged since) | die 51,433 µm², core 50,487 µm², utilization 47.3 %, 173,718 cells, 28,287 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +491.3 ps at WC, hold WNS +18.2 ps at BC; setup +818.8 ps at BC, hold +32.9 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 179: 97 flop to flop, 76 flop to RAM macro, 6 from ports (`freq_ack` 1, `paddr` 3, `pwrite` 2) | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (3 s), `droop_hysteresis_boundary` (812 s), `gls_safe_point` (1,160 s) and `gls_climb_pairs` (1,424 s) pass with no X on any output after reset and no difference from the RTL | every row passes | `make pnr GLS_JOBS=4` |
-| Power after route, flow's default activity, same layout | 19.20 mW at WC, 29.50 mW at BC | none given | `make pnr` |
+| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (2 s), `droop_hysteresis_boundary` (751 s), `gls_safe_point` (1,065 s) and `gls_climb_pairs` (1,410 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 27.6 minutes | every row passes | `make pnr GLS_JOBS=4` |
+| Power after route, flow's default activity, same layout | 19.50 mW at WC, 29.90 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,299 of 1,334), 97.3 % branches (1,395 of 1,433), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 37 of 37 pass: 35 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 675 s of CPU and 387 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
@@ -260,44 +263,67 @@ Each line below is a missed target, a failing test, a check not in place, or a
 weakness found by a test, a review or by reasoning.
 
 - The filed reference plant's draws (`climb_draw_*` in
-  `dv/regress_climb.list`) miss their target in 6 of 29 rows, each marked
-  xfail with its figures. Three causes were found in traces and are not
-  mended. After thermal-only mode, whose arbiter ignores the limiter's
-  ceiling, the ceiling has fallen to about code 12 and rises one code per
-  4 µs in cap-and-climb, so every cluster is left out of about 23 pairs
-  (`compute_from_thermal`, `hetero_from_thermal`). A resting point with four
-  clusters at the top of entry 23 and four at F_LO against all eight at 223
-  is never left, because a crossing down is tested only when every cluster of
-  the top entry steps down (section 14.6.3) and one estimate prices only one
-  neighbouring entry (`hetero_from_effic`). With every cluster at an entry
-  top and the crossing up refused, λ rises by about 50 a pair on a power just
-  over the budget level, and the poorest cluster's step down doubles to F_LO
-  (`random12`, `compute_cap_raise`). `memory_effic` saves 5.40 % of the
-  energy against 15 % and was not worked on. Two attempts were run on
-  scratch copies and not kept: holding the ceiling in thermal-only mode
-  mended both thermal draws but lowered `climb_r20_from_thermal` from 97.68
-  to 94.31 %, and a probe of the entry below after a refused crossing up
-  reached the heterogeneous optimum only after about 60 pairs and lowered
-  five passing random draws below 97 % (95.63 to 96.01 %).
+  `dv/regress_climb.list`) miss their target in 3 of 29 rows, each marked
+  xfail with its figures, all with PROXY_VMAP programmed for the plant. In
+  `hetero_from_effic` the 30 epochs of energy-efficiency mode leave cluster
+  1 alone at the top of entry 23, where its own gradient keeps it stepping
+  up or in its dead band, so the rail never crosses down (section 14.6.3)
+  and four clusters go to F_LO (88.43 % in the lowest pair after epoch 60;
+  the other seeds of the row pass at 97.01 to 99.01 %). In `random12` every
+  cluster sits at 219 with about 8 budget units of headroom, λ rises from
+  490 to 1105 over 20 pairs against steps the headroom cannot take, and
+  cluster 6 then steps down with doubling steps to F_LO against 221 at the
+  optimum (99.33 % or more up to epoch 70, 94.08 % at epoch 92 to 96). In
+  `compute_cap_raise` the climber settles at its budget level L − G, which
+  is also where a limiter window channel is over (section 9.4), so the
+  ceiling is active in 15 to 30 pairs, λ never falls after a cut (section
+  9.3), and cluster 5 steps down with doubling steps to F_LO from epoch 57
+  (96.30 % in the lowest pair after epoch 60). A variant with the climber's
+  budget one guard band lower (L − 2G) was run on a scratch tree against
+  the climber rows: `compute_cap_raise` passed at 97.94 %, but `random12`
+  fell to 91.63 %, `climb_draw_random02` and `climb_r26_cap_raise` failed,
+  two seeds rows of the mixed scenario fell to 88.08 and 94.55 %, so it was
+  not kept. Two earlier variants (a ceiling held through thermal-only mode,
+  and a probe of the entry below after a refused crossing up) were not kept
+  either.
+- `climb_r20_from_thermal` fails since the limiter's ceiling is inactive in
+  thermal-only mode (94.31 % at epoch 60, 93.18 % in the lowest later pair,
+  against 97.68 % before). The climb enters cap-and-climb at the table top
+  with the windows far over the cap, the first cuts take every cluster to
+  103, and the ceiling then holds every cluster at about 154 and out of its
+  pairs, with λ at 0 and nothing asked, for about six pairs. The exchange
+  of this scenario (six clusters up to 172, two down to 64) comes only
+  around pair 35. A variant that holds the climber's bases δ below an
+  active limiter ceiling passed this row but failed seven others, so it was
+  not kept. The same rule applied only while λ is 0 passed every climber
+  row on a scratch tree but one unit row, where design and model disagreed,
+  and was not landed.
 - The sequencer's event slots drop an event raised while the slot still
   holds one not yet presented, without a LOG_DROP count (specification,
   section 10.8).
-- A cluster whose VCO code is pinned below 128 after an enable makes it
-  known by a dip of one code and back, two relocks (specification, section
-  10.3). In a climb from low codes the dip moves clusters in the first
-  pairs, and `climb_r21_never_fits` fails for it: its two poorer clusters
-  sit one to two steps below their optimum of 78 in pairs 24 to 26, while
-  the row passes on a scratch copy with the dip switched off. Goals of 1 and
-  2 get no dip and stay pinned. The climbing case of the filed plant with
-  every entry below code 128 has no row.
+- `climb_r21_never_fits` fails on its poorer-cluster check: its two poorer
+  clusters sit at 64, 64 and 72 in pairs 24 to 26 against an optimum of 78
+  (6 pair-clusters more than one step away, 99.19 % in the lowest pair after
+  epoch 60). No cluster dips in a climbing mode, and the raise from the
+  start-up code to the climb's start code of 80 is an exact relock that
+  makes every VCO code known before the first pair. The row passed only
+  while the VCO code stayed pinned through the climb, where section 10.3
+  counts every request one code above its own, so a cluster at an entry top
+  held the rail one entry higher. A cluster that the climber never moves keeps a pinned VCO code, and
+  goals of 1 and 2 never dip.
+- The sequencer's tightest path after synthesis runs from SAFE.FCODE
+  through the safe-point select of the grant, the compares of a pinned VCO
+  code and the goal select to a clock channel's request code: 22.4 ps of
+  slack at `SYNTH_SEED` 0 and 35.9 to 241.7 ps at the other seeds, against
+  111.3 ps or more before the exact relocks from a pinned code. The routed
+  block has +491.3 ps at WC.
 - The sequencer decides no increase and no compute lowering in any epoch
   tick, which costs one cycle an epoch, although only a tick that applies a
   guard commit needs the hold.
 - `climb_r17_inside_entry` fails on λ's spread only (it passed before the
   rules of R21 to R28): no rail command in the last 15 pairs and 98.59 % in
   the lowest pair after epoch 60, but λ spreads by 132 in the last 15 pairs
-  against a band of 61. It passes with the dip of a pinned VCO code switched
-  off on a scratch copy (λ spread 54 against 85). A trace of the row on an
+  against a band of 61. A trace of the row on an
   earlier tree shows all eight clusters at the entry top from pair 11, where the
   crossing can never fit and asks nothing, so λ stays at its floor. The power
   then creeps over the budget level with nothing asked, and λ rises by only
@@ -467,7 +493,8 @@ weakness found by a test, a review or by reasoning.
   `lyr_climb_grad`, holds about 580 lines of logic, near the split size.
 - No release is named: `climb_r17_inside_entry`, `climb_r19_cap_cut`,
   `climb_r25_knee_member` and `climb_r27_settled_steps` fail, so λ does not
-  yet settle as the review's cases ask, `climb_r21_never_fits` and six draws
-  of the filed plant fail, the current side of R28 is not built as the
-  review's case needs, and nine rows failed in Verilator in the last run of
-  `make coverage`, which was not repeated on this tree.
+  yet settle as the review's cases ask, `climb_r20_from_thermal`,
+  `climb_r21_never_fits` and three draws of the filed plant fail, the
+  current side of R28 is not built as the review's case needs, and nine rows
+  failed in Verilator in the last run of `make coverage`, which was not
+  repeated on this tree.
