@@ -304,6 +304,7 @@ module lyr_climb
       .ll_guard        (cfg.arb_cfg.ll_guard[RAIL_COMPUTE]),
       .vf              (cfg.vf[RAIL_COMPUTE]),
       .limit_ceiling   (limit.ceiling),
+      .limit_active    (limit.ceil_active),
       .therm_ceiling   (therm.ceiling),
       .oc_active       (telem.oc_active),
       .oc_ceiling      (telem.oc_ceiling),

@@ -48,6 +48,7 @@ module lyr_climb_grad
     input vcode_t                       ll_guard,
     input vf_table_t                    vf,
     input fcode_t                       limit_ceiling,
+    input logic                         limit_active,
     input fcode_t    [NUM_CLUSTERS-1:0] therm_ceiling,
     input logic                         oc_active,
     input fcode_t                       oc_ceiling,
@@ -99,14 +100,17 @@ module lyr_climb_grad
   typedef logic signed [RULE_W-1:0] rule_t;
   typedef logic [RECIP_W-1:0] recip_t;
 
-  // Register enable of the limits
+  // Register enable of the limits, step size
   logic                      en_limits;
+  logic [3:0]                delta;
 
   // ==========================================================================
   // Limits, taken in the cycle after the pair tick
   // ==========================================================================
   fcode_t                    f_lo_now;
   fcode_t                    top_now;
+  logic   [FCODE_W:0]        limit_less;
+  fcode_t                    limit_hold;
   fcode_t                    f_lo_q;
   fcode_t                    entry_top_q;
   fcode_t [NUM_CLUSTERS-1:0] f_hi_q;
@@ -129,6 +133,14 @@ module lyr_climb_grad
     end
   end
 
+  // An active limiter ceiling holds the bases delta below it, floored at
+  // F_LO, so that the up half of a pair also fits under the ceiling. The
+  // clusters then stay in the pair and the gradients and λ keep acting.
+  assign limit_less = {1'b0, limit_ceiling} - (FCODE_W + 1)'(delta);
+  assign limit_hold = !limit_active ? limit_ceiling :
+                      (limit_less[FCODE_W] || (limit_less[FCODE_W-1:0] < f_lo_now)) ? f_lo_now :
+                      limit_less[FCODE_W-1:0];
+
   assign en_limits   = first;
   assign en_cap_flag = first || cap_next_q;
   assign en_cap      = cap_next_q;
@@ -143,7 +155,7 @@ module lyr_climb_grad
       entry_top_q <= top_now;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         ceiling_q[c] <= min_fcode(
-            min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
+            min_fcode(limit_hold, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
         );
       end
     end
@@ -198,7 +210,6 @@ module lyr_climb_grad
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  logic [3:0] delta;
   logic [3:0] step_min;
   logic [3:0] step_max;
   logic       effic;

@@ -925,6 +925,7 @@ class climb_model;
   // --------------------------------------------------------------------------
   function void sample_job(climb_inputs in);
     int oc;
+    int hold;
     job_cfg = in.cfg.copy();
     oc      = in.oc_active ? in.oc_ceiling : 255;
     if (in.commit) begin
@@ -940,10 +941,17 @@ class climb_model;
     job_gain    = in.gain;
     job_vmap_slope = in.vmap_slope;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
+
+    // Active limiter ceiling less delta, so that both halves fit under it
+    hold = in.limit_ceiling;
+    if (in.ceil_active) begin
+      hold = max_int(job_cfg.f_lo, in.limit_ceiling - ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
+    end
+
     for (int c = 0; c < 8; c++) begin
       if (in.clk_fault[c]) hi_fault = max_int(hi_fault, in.fcode_held[c]);
       f_hi[c]    = min_int(job_cfg.fmax[c], job_cfg.top);
-      ceiling[c] = min_int(min_int(in.limit_ceiling, in.therm_ceiling[c]),
+      ceiling[c] = min_int(min_int(hold, in.therm_ceiling[c]),
                            min_int(oc, job_cfg.fmax[c]));
       top_c[c]   = min_int(f_hi[c], ceiling[c]);
     end
