@@ -309,6 +309,7 @@ module lyr_climb
       .oc_active       (telem.oc_active),
       .oc_ceiling      (telem.oc_ceiling),
       .lambda          (limit.lambda),
+      .lambda_min      (cfg.limit_cfg.lambda_min),
       .base            (base),
       .park_write      (last),
       .parked          (parked_now),

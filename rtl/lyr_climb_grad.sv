@@ -53,6 +53,7 @@ module lyr_climb_grad
     input logic                         oc_active,
     input fcode_t                       oc_ceiling,
     input lambda_t                      lambda,
+    input lambda_t                      lambda_min,
     input fcode_t    [NUM_CLUSTERS-1:0] base,
     input logic                         park_write,
     input logic      [NUM_CLUSTERS-1:0] parked,
@@ -133,11 +134,12 @@ module lyr_climb_grad
     end
   end
 
-  // An active limiter ceiling holds the bases delta below it, floored at
-  // F_LO, so that the up half of a pair also fits under the ceiling. The
-  // clusters then stay in the pair and the gradients and λ keep acting.
+  // While the limiter ceiling is active and λ sits at LAMBDA_MIN, the bases
+  // are held delta below the ceiling, floored at F_LO. Both halves of the
+  // pair then fit under the ceiling, so the pair measures and λ can rise.
+  // Above the floor λ prices the cap and the plain ceiling applies.
   assign limit_less = {1'b0, limit_ceiling} - (FCODE_W + 1)'(delta);
-  assign limit_hold = !limit_active ? limit_ceiling :
+  assign limit_hold = (!limit_active || (lambda != lambda_min)) ? limit_ceiling :
                       (limit_less[FCODE_W] || (limit_less[FCODE_W-1:0] < f_lo_now)) ? f_lo_now :
                       limit_less[FCODE_W-1:0];
 

@@ -206,6 +206,7 @@ class climb_inputs;
   bit          oc_active;
   int          oc_ceiling;
   int          lambda;
+  int          lambda_min;
   bit          est_valid;
   int          est_rail    [2];
 
@@ -235,6 +236,7 @@ class climb_inputs;
     vcode_ack     = 0;
     oc_ceiling    = 255;
     lambda        = 0;
+    lambda_min    = 0;
     est_valid     = 1'b0;
     est_rail[0]   = 0;
     est_rail[1]   = 0;
@@ -942,9 +944,9 @@ class climb_model;
     job_vmap_slope = in.vmap_slope;
     hi_fault  = min_int(255, job_cfg.f_lo + ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
 
-    // Active limiter ceiling less delta, so that both halves fit under it
+    // Active limiter ceiling less delta while λ is at LAMBDA_MIN
     hold = in.limit_ceiling;
-    if (in.ceil_active) begin
+    if (in.ceil_active && in.lambda == in.lambda_min) begin
       hold = max_int(job_cfg.f_lo, in.limit_ceiling - ((job_cfg.delta == 0) ? 1 : job_cfg.delta));
     end
 
@@ -1336,8 +1338,10 @@ class climb_model;
     record.freed         = freed;
     record.target_room   = target_room(job_cfg.entry_vcode(full_entry) -
                                        job_cfg.entry_vcode(job_entry));
+    // A target room of 65535 leaves the current side out
     record.fits          = (headroom + freed >= smallest) &&
-                           (record.target_room + freed >= smallest);
+                           (record.target_room == 65535 ||
+                            record.target_room + freed >= smallest);
     best_class_hits[rank_class(best)]++;
     poorer_counted += $countones(poorer);
     current_checks++;

@@ -210,6 +210,7 @@ function automatic void clb_sample_inputs();
   clb_in.oc_active     = (u_dut.telem_bus.oc_active === 1'b1);
   clb_in.oc_ceiling    = int'(u_dut.telem_bus.oc_ceiling);
   clb_in.lambda        = int'(u_dut.limit_bus.lambda);
+  clb_in.lambda_min    = int'(u_dut.cfg_bus.limit_cfg.lambda_min);
   clb_in.v_med         = int'(u_dut.telem_bus.v_med[RAIL_COMPUTE]);
   clb_in.i_med         = int'(u_dut.telem_bus.i_med[RAIL_COMPUTE]);
   clb_in.stale         = (u_dut.telem_bus.stale[RAIL_COMPUTE] === 1'b1);

@@ -470,6 +470,7 @@ module tb_climb;
     inputs.oc_active     = telem_bus.oc_active;
     inputs.oc_ceiling    = int'(telem_bus.oc_ceiling);
     inputs.lambda        = int'(limit_bus.lambda);
+    inputs.lambda_min    = int'(cfg_bus.limit_cfg.lambda_min);
     inputs.v_med         = int'(telem_bus.v_med[RAIL_COMPUTE]);
     inputs.i_med         = int'(telem_bus.i_med[RAIL_COMPUTE]);
     inputs.stale         = telem_bus.stale[RAIL_COMPUTE];
