@@ -48,10 +48,12 @@ module lyr_climb_grad
     input vcode_t                       ll_guard,
     input vf_table_t                    vf,
     input fcode_t                       limit_ceiling,
+    input logic                         limit_active,
     input fcode_t    [NUM_CLUSTERS-1:0] therm_ceiling,
     input logic                         oc_active,
     input fcode_t                       oc_ceiling,
     input lambda_t                      lambda,
+    input lambda_t                      lambda_min,
     input fcode_t    [NUM_CLUSTERS-1:0] base,
     input logic                         park_write,
     input logic      [NUM_CLUSTERS-1:0] parked,
@@ -99,14 +101,17 @@ module lyr_climb_grad
   typedef logic signed [RULE_W-1:0] rule_t;
   typedef logic [RECIP_W-1:0] recip_t;
 
-  // Register enable of the limits
+  // Register enable of the limits, step size
   logic                      en_limits;
+  logic [3:0]                delta;
 
   // ==========================================================================
   // Limits, taken in the cycle after the pair tick
   // ==========================================================================
   fcode_t                    f_lo_now;
   fcode_t                    top_now;
+  logic   [FCODE_W:0]        limit_less;
+  fcode_t                    limit_hold;
   fcode_t                    f_lo_q;
   fcode_t                    entry_top_q;
   fcode_t [NUM_CLUSTERS-1:0] f_hi_q;
@@ -129,6 +134,15 @@ module lyr_climb_grad
     end
   end
 
+  // While the limiter ceiling is active and λ sits at LAMBDA_MIN, the bases
+  // are held delta below the ceiling, floored at F_LO. Both halves of the
+  // pair then fit under the ceiling, so the pair measures and λ can rise.
+  // Above the floor λ prices the cap and the plain ceiling applies.
+  assign limit_less = {1'b0, limit_ceiling} - (FCODE_W + 1)'(delta);
+  assign limit_hold = (!limit_active || (lambda != lambda_min)) ? limit_ceiling :
+                      (limit_less[FCODE_W] || (limit_less[FCODE_W-1:0] < f_lo_now)) ? f_lo_now :
+                      limit_less[FCODE_W-1:0];
+
   assign en_limits   = first;
   assign en_cap_flag = first || cap_next_q;
   assign en_cap      = cap_next_q;
@@ -143,7 +157,7 @@ module lyr_climb_grad
       entry_top_q <= top_now;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         ceiling_q[c] <= min_fcode(
-            min_fcode(limit_ceiling, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
+            min_fcode(limit_hold, therm_ceiling[c]), oc_active ? oc_ceiling : FCODE_MAX
         );
       end
     end
@@ -198,7 +212,6 @@ module lyr_climb_grad
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  logic [3:0] delta;
   logic [3:0] step_min;
   logic [3:0] step_max;
   logic       effic;
