@@ -2386,9 +2386,11 @@ pair tick and used for that whole computation and the pair that follows:
   guarded code ``vcode + LL_GUARD_C`` is at most 255 (*N* = 0 when no entry
   qualifies), and ``TOP`` = ``fcode(N)``, or F_LO when no entry qualifies,
 - ``F_HI_c = min(FMAX_c, TOP)``,
-- the pull-down ceiling ``C_c = min(limiter ceiling, thermal ceiling[c], oc,
-  FMAX_c)``, where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is
-  high and 255 otherwise, and the cluster's top ``hi_c = min(F_HI_c, C_c)``,
+- the pull-down ceiling ``C_c = min(l, thermal ceiling[c], oc, FMAX_c)``,
+  where ``oc`` is ``telem.oc_ceiling`` while ``telem.oc_active`` is high and
+  255 otherwise, and ``l`` is the limiter ceiling, or ``max(F_LO, limiter
+  ceiling − δ)`` while the limiter ceiling is active and λ equals
+  LAMBDA_MIN, and the cluster's top ``hi_c = min(F_HI_c, C_c)``,
 - the pair floor ``H_f``, the highest of ``min(255, F_LO + δ)`` and
   ``dvfs.fcode_held[c]`` over the clusters with ``dvfs.clk_fault[c]`` high,
   with δ = DELTA (0 acts as 1),
@@ -2396,6 +2398,13 @@ pair tick and used for that whole computation and the pair that follows:
   as 0 when negative and as 65535 when above it,
 - ``P_t = min(limit.total_pwr, 65535)``, the latest µs total power,
 - LL_GUARD_C, for the voltage codes below.
+
+With λ at its floor, a limiter ceiling that clipped the upper half of every
+pair would leave each cluster out of its pair (section 14.4). Nothing would
+then be asked, λ would stay at its floor, and the ceiling, which holds the
+power where its rises wait, would never release. With the bases δ below the
+ceiling both halves fit, the pairs measure, and the budget and λ take over
+from the ceiling.
 
 In this section ``fcode(i)`` and ``vcode(i)`` are the fields of compute entry
 *i*. The *entry of a code x* is the lowest usable entry *i* with ``fcode(i)
