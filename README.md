@@ -240,7 +240,7 @@ requirements' figures.
 | Event collector service bound (`service_bound`) | proved unbounded by induction at depth 4; the same harness with a bound of 11 fails at step 15 | 12 cycles, as specified | `make formal` |
 | Resets of one, two and three cycles with every unit busy, each followed by an APB read in the first cycle out of reset (`reset_mid_traffic_1cyc`, `_2cyc`, `_3cyc`, three seeds each) | every row passes with every bound checker bound, in the simulator and, at one seed, in Verilator | all pass | `make test` |
 | One-cycle resets in the cycle after a CTRL.EN write (0 to 2 cycles late), at the epoch tick that takes a pending commit and in the cycle after it, each followed by every register against its reset value (`reset_1cyc_events`) | passes in the simulator and in Verilator with every bound checker bound; with the checkers of the earlier tree it fails on `a_active_loaded`, `a_commit_done_irq` and `a_irq_set_wins` | all pass | `make test` |
-| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 168.8 / 172.8 / 124.2 / 166.0, u_proxy 256.7 / 267.9 / 269.2 / 270.7, u_limit 264.0 / 222.4 / 291.0 / 240.7, u_dvfs 22.4 / 241.7 / 35.9 / 47.2, u_regs 407.3 / 416.7 / 467.1 / 447.2, u_therm 418.0 / 440.8 / 374.4 / 443.0, u_timebase 307.2 / 326.0 / 392.9 / 309.2, u_log 409.3 / 244.8 / 346.4 / 381.2, u_arb 432.8 / 342.7 / 436.6 / 385.3, u_telem 559.7 / 657.1 / 617.3 / 621.4, u_droop 938.6 / 984.9 / 947.1 / 990.0, ports 543.7 / 692.1 / 588.7 / 686.5 ps | positive; u_climb at least +100 ps | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 143.2 / 153.7 / 173.9 / 162.3, u_proxy 242.0 / 255.1 / 277.2 / 264.4, u_limit 281.8 / 105.5 / 248.8 / 238.7, u_dvfs 32.6 / 157.4 / 51.7 / 20.3, u_regs 445.7 / 425.3 / 387.3 / 426.9, u_therm 370.3 / 410.8 / 617.4 / 524.4, u_timebase 260.8 / 318.7 / 304.1 / 368.1, u_log 382.6 / 341.4 / 394.1 / 455.4, u_arb 378.4 / 476.4 / 452.5 / 378.5, u_telem 601.7 / 638.4 / 624.9 / 642.4, u_droop 953.5 / 969.6 / 972.9 / 943.1, ports 683.9 / 726.8 / 744.3 / 473.1 ps | positive; u_climb at least +100 ps | `make synth` |
 | Flops per unit | u_climb 9170, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,287 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 79 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign twins as a range, 77 to 86) | every difference listed | `make synth` |
 | Layout, whole block, ASAP7, 400 MHz, after route, RTL of commit cfc5de6 (unchanged since) | die 51,433 µm², core 50,487 µm², utilization 47.3 %, 173,718 cells, 28,287 flops, 2 macros | none given | `make pnr` |
@@ -313,10 +313,10 @@ weakness found by a test, a review or by reasoning.
   goals of 1 and 2 never dip.
 - The sequencer's tightest path after synthesis runs from SAFE.FCODE
   through the safe-point select of the grant, the compares of a pinned VCO
-  code and the goal select to a clock channel's request code: 22.4 ps of
-  slack at `SYNTH_SEED` 0 and 35.9 to 241.7 ps at the other seeds, against
-  111.3 ps or more before the exact relocks from a pinned code. The routed
-  block has +491.3 ps at WC.
+  code and the goal select to a clock channel's request code: 20.3 to
+  157.4 ps of slack over `SYNTH_SEED` 0 to 3, against 111.3 ps or more
+  before the exact relocks from a pinned code. The routed block has a
+  positive margin at WC (see the layout rows below).
 - The sequencer decides no increase and no compute lowering in any epoch
   tick, which costs one cycle an epoch, although only a tick that applies a
   guard commit needs the hold.
