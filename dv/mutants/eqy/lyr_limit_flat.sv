@@ -12,6 +12,7 @@ module lyr_limit_flat
     input logic                       enable,
     input logic                       commit,
     input cfg_limit_t                 limit_cfg,
+    input cfg_arb_t                   arb_cfg,
     input vf_table_t  [NUM_RAILS-1:0] vf,
 
     // Timebase
@@ -65,6 +66,7 @@ module lyr_limit_flat
   assign cfg_bus.enable           = enable;
   assign cfg_bus.commit           = commit;
   assign cfg_bus.limit_cfg        = limit_cfg;
+  assign cfg_bus.arb_cfg          = arb_cfg;
   assign cfg_bus.vf               = vf;
   assign tick_bus.us_tick         = us_tick;
   assign tick_bus.epoch_tick      = epoch_tick;
