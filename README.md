@@ -243,11 +243,11 @@ requirements' figures.
 | Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 143.2 / 153.7 / 173.9 / 162.3, u_proxy 242.0 / 255.1 / 277.2 / 264.4, u_limit 281.8 / 105.5 / 248.8 / 238.7, u_dvfs 32.6 / 157.4 / 51.7 / 20.3, u_regs 445.7 / 425.3 / 387.3 / 426.9, u_therm 370.3 / 410.8 / 617.4 / 524.4, u_timebase 260.8 / 318.7 / 304.1 / 368.1, u_log 382.6 / 341.4 / 394.1 / 455.4, u_arb 378.4 / 476.4 / 452.5 / 378.5, u_telem 601.7 / 638.4 / 624.9 / 642.4, u_droop 953.5 / 969.6 / 972.9 / 943.1, ports 683.9 / 726.8 / 744.3 / 473.1 ps | positive; u_climb at least +100 ps | `make synth` |
 | Flops per unit | u_climb 9170, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,287 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 79 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign twins as a range, 77 to 86) | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route, RTL of commit cfc5de6 (unchanged since) | die 51,433 µm², core 50,487 µm², utilization 47.3 %, 173,718 cells, 28,287 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +491.3 ps at WC, hold WNS +18.2 ps at BC; setup +818.8 ps at BC, hold +32.9 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 179: 97 flop to flop, 76 flop to RAM macro, 6 from ports (`freq_ack` 1, `paddr` 3, `pwrite` 2) | none given | `make pnr` |
+| Layout, whole block, ASAP7, 400 MHz, after route, RTL of commit 1f67ebb (unchanged since) | die 51,445 µm², core 50,487 µm², utilization 47.3 %, 173,796 cells, 28,286 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +440.1 ps at WC, hold WNS +17.5 ps at BC; setup +805.9 ps at BC, hold +54.0 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 132: 33 flop to flop, 98 flop to RAM macro, 1 from the port `freq_ack` | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (2 s), `droop_hysteresis_boundary` (751 s), `gls_safe_point` (1,065 s) and `gls_climb_pairs` (1,410 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 27.6 minutes | every row passes | `make pnr GLS_JOBS=4` |
+| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (2 s), `droop_hysteresis_boundary` (1,037 s), `gls_safe_point` (1,465 s) and `gls_climb_pairs` (1,885 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 36 minutes beside a CI run on the same machine | every row passes | `make pnr GLS_JOBS=4` |
 | Power after route, flow's default activity, same layout | 19.50 mW at WC, 29.90 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,302 of 1,337), 97.3 % branches (1,398 of 1,437), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
