@@ -251,10 +251,10 @@ requirements' figures.
 | Power after route, flow's default activity, same layout | 19.50 mW at WC, 29.90 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,302 of 1,337), 97.3 % branches (1,398 of 1,437), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 711 s of CPU and 612 s of wall time inside a CI run on 8 cores that shared the machine with a layout run | all pass | `make formal` |
+| Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 705 s of CPU and 453 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 17 min 20 s (7,628 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met, proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines, one reflowed paragraph of the specification and the restored epoch-60 check of the climber rows | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | passes in 64 min 16 s (7,157 s of user CPU): regression 290 of 303 with the 13 known failures, Verilator rows 75 of 75 with the coverage gate met (3,484 s of CPU), proofs 37 of 37, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines, one reflowed paragraph of the specification and the restored epoch-60 check of the climber rows | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 18 min 58 s (8,540 s of user CPU): regression 300 of 310 with the 10 known failures, Verilator rows 76 of 76 with the coverage gate met (4,006 s of CPU), proofs 38 of 38, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | not run on this tree. An earlier tree passed in 64 min 16 s with 7,157 s of user CPU; at the 8,540 s of this tree's 8-core run the same ratio gives about 77 minutes | within 90 minutes | `.ci/run` |
 | RTL size | 17,071 lines in 72 files, plus 4,888 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -482,8 +482,10 @@ weakness found by a test, a review or by reasoning.
   because of reset. The log checker's copy of the FIFO RAM is not reset, and
   a pop only reads entries written since the last reset. No property was
   found unsafe and left unfixed.
-- CI on two cores was measured with the other six cores of the machine
-  idle (64 min 16 s). A two-core machine that shares its cores or memory
+- CI on two cores was measured on an earlier tree only, with the other six
+  cores of the machine idle (64 min 16 s). This tree's run needs about a
+  fifth more CPU (8,540 s against 7,157 s), mostly in the Verilator rows, so
+  about 77 minutes are expected. A two-core machine that shares its cores or memory
   with other work will take longer; an earlier tree took 130 minutes with
   `make coverage` on the other six cores.
 - Mutant time limits were not checked against the time each mutant's test
