@@ -254,7 +254,7 @@ requirements' figures.
 | Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 705 s of CPU and 453 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
 | Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
 | CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 18 min 58 s (8,540 s of user CPU): regression 300 of 310 with the 10 known failures, Verilator rows 76 of 76 with the coverage gate met (4,006 s of CPU), proofs 38 of 38, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | not run on this tree. An earlier tree passed in 64 min 16 s with 7,157 s of user CPU; at the 8,540 s of this tree's 8-core run the same ratio gives about 77 minutes | within 90 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | not run on this tree. An earlier tree passed in 64 min 16 s; its 8-core run took 7,628 s of user CPU against 8,540 s on this tree, 12 % more, which gives about 72 minutes | within 90 minutes | `.ci/run` |
 | RTL size | 17,071 lines in 72 files, plus 4,888 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
@@ -483,9 +483,9 @@ weakness found by a test, a review or by reasoning.
   a pop only reads entries written since the last reset. No property was
   found unsafe and left unfixed.
 - CI on two cores was measured on an earlier tree only, with the other six
-  cores of the machine idle (64 min 16 s). This tree's run needs about a
-  fifth more CPU (8,540 s against 7,157 s), mostly in the Verilator rows, so
-  about 77 minutes are expected. A two-core machine that shares its cores or memory
+  cores of the machine idle (64 min 16 s). This tree's 8-core run took
+  12 % more CPU than that tree's (8,540 s against 7,628 s), mostly in the
+  Verilator rows, so about 72 minutes are expected. A two-core machine that shares its cores or memory
   with other work will take longer; an earlier tree took 130 minutes with
   `make coverage` on the other six cores.
 - Mutant time limits were not checked against the time each mutant's test
