@@ -94,7 +94,8 @@ in [formal/README.rst](formal/README.rst).
   every cluster of the top entry asks down), a step budget from the present
   power and the present compute current with step-ups halved until they fit,
   parked clusters reported, adaptive step sizes that do not grow after a
-  budget cut, anti-windup against the other ceilings, and every pair-end
+  budget cut, anti-windup against the other ceilings, bases held δ below
+  an active limiter ceiling while λ is at its floor, and every pair-end
   product on one time-shared 16×16 multiplier of two stages. One set of
   firmware settings, the reset values, serves every workload class, cap and
   LFSR seed
@@ -286,18 +287,6 @@ weakness found by a test, a review or by reasoning.
   not kept. Two earlier variants (a ceiling held through thermal-only mode,
   and a probe of the entry below after a refused crossing up) were not kept
   either.
-- `climb_r20_from_thermal` fails since the limiter's ceiling is inactive in
-  thermal-only mode (94.31 % at epoch 60, 93.18 % in the lowest later pair,
-  against 97.68 % before). The climb enters cap-and-climb at the table top
-  with the windows far over the cap, the first cuts take every cluster to
-  103, and the ceiling then holds every cluster at about 154 and out of its
-  pairs, with λ at 0 and nothing asked, for about six pairs. The exchange
-  of this scenario (six clusters up to 172, two down to 64) comes only
-  around pair 35. A variant that holds the climber's bases δ below an
-  active limiter ceiling passed this row but failed seven others, so it was
-  not kept. The same rule applied only while λ is 0 passed every climber
-  row on a scratch tree but one unit row, where design and model disagreed,
-  and was not landed.
 - The sequencer's event slots drop an event raised while the slot still
   holds one not yet presented, without a LOG_DROP count (specification,
   section 10.8).
@@ -495,8 +484,8 @@ weakness found by a test, a review or by reasoning.
   `lyr_climb_grad`, holds about 580 lines of logic, near the split size.
 - No release is named: `climb_r17_inside_entry`, `climb_r19_cap_cut`,
   `climb_r25_knee_member` and `climb_r27_settled_steps` fail, so λ does not
-  yet settle as the review's cases ask, `climb_r20_from_thermal`,
-  `climb_r21_never_fits` and three draws of the filed plant fail, the
+  yet settle as the review's cases ask, `climb_r21_never_fits` and three
+  draws of the filed plant fail, the
   current side of R28 is not built as the review's case needs, and nine rows
   failed in Verilator in the last run of `make coverage`, which was not
   repeated on this tree.
