@@ -752,3 +752,14 @@ changes the specification.
      - While no compute entry is usable a cluster resting below its goal
        counts as safe (section 10.5).
      - ``guard_commit_no_usable_entry``, ``dvfs_startup_no_usable``.
+   * - M4
+     - With M1, the exchange scenario entered cap-and-climb from
+       thermal-only mode at the table top. The ceiling cut every cluster and
+       then held them at about 154, each + half clipped and every cluster
+       left out of its pair, with λ at 0 and nothing asked, for about six
+       pairs (94.31 % at epoch 60).
+     - Medium
+     - While the limiter ceiling is active and λ is at LAMBDA_MIN, the
+       climber's pull-down ceiling is the limiter ceiling less δ (section
+       14.2). Applied at every λ it failed seven other rows.
+     - ``climb_r20_from_thermal``, ``climb_unit_stale_estimates``.
