@@ -2645,7 +2645,8 @@ Energy-efficiency mode, a forced step up                        ``k >> 1``
 A step up is forced when an elastic cluster in energy-efficiency mode had
 not been given +1 by the rule in both evaluations. It counts as a flip, so a
 memory-bound cluster that the verdict sends back above its knee settles there
-instead of doubling its step. A cap-rule step down doubles like a step up.
+instead of doubling its step. A cap-rule step down doubles like a step up,
+unless it is limited (section 14.7.7).
 λ is formed from present values and answers within a pair, and a poorer
 cluster that must give its power to a better one otherwise descends by δ a
 pair and needs more pairs than the 60-epoch target leaves. The new *k* is
@@ -2990,8 +2991,9 @@ up was taken and ``e_j > e``, also
 
 which scales the predicted rail change to the level's entry. Level 8 always
 fits. The chosen level *J* is the lowest level that fits, and every new base
-code is ``b_c ← t_c(J)``. Step-downs are therefore always taken, and every step
-up is halved until the sum fits, down to none.
+code is ``b_c ← t_c(J)``, except for a limited step down (section 14.7.7).
+Every other step down is therefore taken whole, and every step up is halved
+until the sum fits, down to none.
 
 14.7.3 Step size after a limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3087,6 +3089,37 @@ The pair-to-pair reference of a kept cluster takes ``M`` and the base ``b``
 with which the pair ran, and is valid unless a commit was made at the pair
 tick *E* that ended the pair. Any other outcome (not measured, flagged)
 marks the reference invalid.
+
+14.7.7 Limited steps down
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In cap-and-climb mode an elastic cluster steps down only by the cap rule, when
+λ lies above its own throughput per watt, so that the power it frees can go to
+the asks of other clusters. Such a *price step down* of cluster *c* (kept and
+elastic in this pair, ``m_c`` < 0) is *limited* when no crossing up passed its
+λ test in this computation and
+
+``R − A ≥ q_c · δ``,
+
+exact and signed, with *A* and *R* the asks and the clamped headroom handed to
+the limiter (section 14.7.5), ``q_c`` the cluster's new cost per code (section
+14.5.4) and δ = DELTA (0 acts as 1). The headroom left after every ask then
+covers one step of δ codes of the cluster, so no ask needs the power that the
+step would free.
+
+A limited step is not taken. The new base code is ``max(F_LO, min(b_c, hi_c,
+X_c))`` in place of ``t_c(J)``, so a ceiling still pulls the base down. At the
+end of the computation the cluster takes ``k ← max(k_min, k >> 1)`` and keeps
+*h*, which undoes a doubling of this pair.
+
+λ moves by a fraction of its error and falls only after the asks have been
+met, so after a long rise against steps that the headroom cannot take it lies
+above the poorest cluster's ratio for several pairs. Without the limit that
+cluster's doubling steps would carry it to F_LO while the power it frees
+stays unused. With it, the cluster waits until λ falls below its ratio or an
+ask needs the power again, and then resumes its doubling. A crossing up that
+passes its λ test waits for the power of the poorer clusters (section
+14.6.2), so no step is limited in its computation.
 
 14.8 Timing
 -----------

@@ -264,6 +264,7 @@ module lyr_climb
   logic    [NUM_CLUSTERS-1:0] elastic;
   lambda_t                    lambda_held;
   logic    [NUM_CLUSTERS-1:0] parked_now;
+  logic    [NUM_CLUSTERS-1:0] limited;
   logic    [             3:0] chosen;
 
   lyr_climb_grad #(
@@ -313,6 +314,7 @@ module lyr_climb
       .base            (base),
       .park_write      (last),
       .parked          (parked_now),
+      .limited       (limited),
       .chosen          (chosen),
       .mul_en          (grad_mul_en),
       .mul_x           (grad_mul_x),
@@ -339,6 +341,7 @@ module lyr_climb
   logic        [       SUM_W-1:0] chosen_sum;
   logic signed [      HEAD_W-1:0] headroom;
   logic        [       PWR_W+1:0] asks;
+  logic                           pass_up;
   logic        [       PWR_W+1:0] ask_max;
   logic signed [       PWR_W+2:0] room;
   logic        [NUM_CLUSTERS-1:0] kept;
@@ -426,6 +429,7 @@ module lyr_climb
       .chosen_sum      (chosen_sum),
       .headroom        (headroom),
       .asks            (asks),
+      .pass_up         (pass_up),
       .ask_max         (ask_max),
       .room            (room),
       .any_rise        (any_rise),
@@ -460,6 +464,13 @@ module lyr_climb
       .spread_delta(spread_delta),
       .parked_now  (parked_now),
       .clamp       (clamp),
+      .effic       (cfg.arb_cfg.mode == MODE_EFFIC),
+      .elastic     (elastic),
+      .cost        (cost),
+      .asks        (asks),
+      .pass_up     (pass_up),
+      .room        (room),
+      .limited   (limited),
       .move        (move),
       .top         (top),
       .f_hi        (f_hi),

@@ -91,6 +91,7 @@ module lyr_climb_budget
     output logic        [       SUM_W-1:0] chosen_sum,
     output logic signed [      HEAD_W-1:0] headroom,
     output logic        [       PWR_W+1:0] asks,
+    output logic                           pass_up,
     output logic        [       PWR_W+1:0] ask_max,
     output logic signed [       PWR_W+2:0] room,
     output logic                           any_rise,
@@ -359,6 +360,7 @@ module lyr_climb_budget
       .mul_y        (cross_mul_y),
       .product      (product),
       .take_up      (take_up_q),
+      .pass_up      (pass_up),
       .parked_now   (parked_now_q),
       .clamp        (clamp_q),
       .need_rise_v  (need_rise_v)

@@ -72,6 +72,7 @@ module lyr_climb_cross
 
     // Decisions
     output logic                    take_up,
+    output logic                    pass_up,
     output logic [NUM_CLUSTERS-1:0] parked_now,
     output fcode_t [NUM_CLUSTERS-1:0] clamp,
     output logic [             7:0] need_rise_v
@@ -643,6 +644,7 @@ module lyr_climb_cross
   end
 
   assign take_up    = take_up_q;
+  assign pass_up    = pass_up_q && !effic;
   assign clamp      = clamp_q;
   assign parked_now = parked_now_q;
 

@@ -57,6 +57,7 @@ module lyr_climb_grad
     input fcode_t    [NUM_CLUSTERS-1:0] base,
     input logic                         park_write,
     input logic      [NUM_CLUSTERS-1:0] parked,
+    input logic      [NUM_CLUSTERS-1:0] limited,
     input logic      [             3:0] chosen,
 
     // Multiplier operands
@@ -582,6 +583,7 @@ module lyr_climb_grad
       .top         (cap_q[cl]),
       .park_write  (park_write),
       .parked      (parked),
+      .limited   (limited),
       .chosen      (chosen),
       .step_new    (step_new),
       .grad_t_filt (gt_q),

@@ -29,6 +29,13 @@ module lyr_climb_pair
     input logic        [            19:0] spread_delta,
     input logic        [NUM_CLUSTERS-1:0] parked_now,
     input fcode_t      [NUM_CLUSTERS-1:0] clamp,
+    input logic                           effic,
+    input logic        [NUM_CLUSTERS-1:0] elastic,
+    input cost_t       [NUM_CLUSTERS-1:0] cost,
+    input logic        [       PWR_W+1:0] asks,
+    input logic                           pass_up,
+    input logic signed [       PWR_W+2:0] room,
+    output logic       [NUM_CLUSTERS-1:0] limited,
 
     // Limits, tables and settings
     input move_t     [NUM_CLUSTERS-1:0] move,
@@ -52,7 +59,11 @@ module lyr_climb_pair
     output logic                      half_delta
 );
 
+  localparam int unsigned SLACK_W = PWR_W + 4;
+  localparam int unsigned FREE_W = CLIMB_COST_W + 4;
+
   typedef logic signed [HEAD_W-1:0] head_t;
+  typedef logic signed [SLACK_W-1:0] slack_t;
 
   // verilog_format: off
   localparam logic [SLOT_W-1:0] SLOT_STEP  = SLOT_W'(SLOT_NEW);
@@ -99,15 +110,35 @@ module lyr_climb_pair
   assign en_edges_next = at_slot(post_on, slot, SLOT_EDGES);
   assign en_codes_next = at_slot(post_on, slot, SLOT_CODES);
 
+  // Price steps down that no ask needs
+  slack_t                                slack;
+  logic   [NUM_CLUSTERS-1:0][FREE_W-1:0] one_step;
+  logic   [NUM_CLUSTERS-1:0]             limit_now;
+  logic   [NUM_CLUSTERS-1:0]             limited_q;
+
+  assign slack = slack_t'(room) - slack_t'({1'b0, asks});
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      one_step[c]  = FREE_W'(cost[c]) * FREE_W'(delta_code);
+      limit_now[c] = !effic && !pass_up && elastic[c] && move[c][CLIMB_MOVE_W-1] &&
+                     (slack >= slack_t'({1'b0, one_step[c]}));
+    end
+  end
+
+  assign limited = limited_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      limited_q    <= '0;
       step_next_q  <= '0;
       left_after_q <= '0;
       cut_q        <= 1'b0;
     end else if (en_step_next) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        step_next_q[c] <= level_step(move[c], chosen);
+        step_next_q[c] <= limit_now[c] ? '0 : level_step(move[c], chosen);
       end
+      limited_q    <= limit_now;
       left_after_q <= headroom - head_t'({1'b0, chosen_sum});
       cut_q        <= (chosen != '0) && any_rise;
     end

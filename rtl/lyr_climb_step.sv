@@ -48,9 +48,10 @@ module lyr_climb_step
     input fcode_t                   f_lo,
     input fcode_t                   top,
 
-    // Parked clusters restart their step at the end of the computation
+    // Parked and limited clusters update their step at the end of the computation
     input logic                    park_write,
     input logic [NUM_CLUSTERS-1:0] parked,
+    input logic [NUM_CLUSTERS-1:0] limited,
     input logic [             3:0] chosen,
 
     // State
@@ -513,6 +514,8 @@ module lyr_climb_step
           if (parked[c]) begin
             step_q[c] <= step_min;
             dir_q[c]  <= DIR_NONE;
+          end else if (limited[c]) begin
+            step_q[c] <= ((step_q[c] >> 1) < step_min) ? step_min : step_q[c] >> 1;
           end else if (!move_c_q[c][MOVE_W-1] && (move_c_q[c] != '0) && (chosen != '0)) begin
             step_q[c] <= ((step_q[c] >> chosen) < step_min) ? step_min : step_q[c] >> chosen;
             dir_q[c]  <= DIR_NONE;

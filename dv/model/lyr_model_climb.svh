@@ -265,6 +265,7 @@ class climb_pair_record;
   bit [7:0] pulled_down;
   bit [7:0] elastic;
   bit [7:0] parked;
+  bit [7:0] limited;
   bit       budget_cut;
   bit       half_delta;
   bit       estimates;
@@ -434,6 +435,8 @@ class climb_model;
   longint   current_term;
   int       job_count    [2];
   bit [7:0] kept;
+  bit [7:0] limited;
+  bit       up_priced;
   bit [7:0] elastic;
   bit [7:0] flag_halves;
   bit [7:0] flag_pair;
@@ -1021,6 +1024,8 @@ class climb_model;
     measured    = 0;
     kept        = 0;
     elastic     = 0;
+    limited   = 0;
+    up_priced = 1'b0;
     flag_halves = 0;
     flag_pair   = 0;
     for (int c = 0; c < 8; c++) begin
@@ -1416,6 +1421,7 @@ class climb_model;
     int     e;
     int     n;
     int     targets [8];
+    int     delta_codes;
 
     e = job_entry;
     n = job_count[1];
@@ -1450,6 +1456,7 @@ class climb_model;
       end
       passed = estimates && ((job_cfg.mode == 1 && gain > rail_weight + job_cfg.dead_band) ||
                              (job_cfg.mode == 2 && (members & ~(kept & elastic)) == 0));
+      up_priced = passed && job_cfg.mode == 1;
       if (passed && job_cfg.mode == 1 && !crossing_fits(members, gain, cost, rail_change)) begin
         passed = 1'b0;
         fit_refusals++;
@@ -1548,7 +1555,21 @@ class climb_model;
     room    = int'((headroom > (1 << 20) - 1) ? (1 << 20) - 1 :
                    (headroom < -((1 << 20) - 1)) ? -((1 << 20) - 1) : headroom);
 
+    // Limited steps down: a price step down that the headroom left after
+    // the asks already covers is not taken, unless a crossing up passed its test
+    delta_codes = (job_cfg.delta == 0) ? 1 : job_cfg.delta;
+    limited     = 0;
+    for (int c = 0; c < 8; c++) begin
+      if (job_cfg.mode == 1 && !up_priced && elastic[c] && move[c] < 0 &&
+          longint'(room) - longint'(asks) >= longint'(next_cost[c]) * longint'(delta_codes)) begin
+        limited[c] = 1'b1;
+        target[c]  = max_int(job_cfg.f_lo,
+                             min_int(min_int(base[c], top_c[c]), cross_limit[c]));
+      end
+    end
+
     record.parked     = next_parked;
+    record.limited  = limited;
     record.budget_cut = next_budget_cut;
     record.level      = level;
     record.headroom   = headroom;
@@ -1608,6 +1629,8 @@ class climb_model;
       if (next_parked[c]) begin
         step[c]     = k_min;
         last_dir[c] = DIR_NONE;
+      end else if (limited[c]) begin
+        step[c] = max_int(k_min, step[c] >> 1);
       end else if (move[c] > 0 && level > 0) begin
         step[c]     = max_int(k_min, (level < 8) ? step[c] >> level : 0);
         last_dir[c] = DIR_NONE;

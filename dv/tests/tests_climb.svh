@@ -361,6 +361,11 @@ function automatic void clb_trace_pair(input climb_pair_record record);
                             record.step[c], record.gt[c], record.gp[c])};
   end
   $display("%s", line);
+  $display("CLB pair %0d entry %0d>%0d est %0d x%0b fit %0b/%0b best %0d poorer %02h held %02h parked %02h limited %02h level %0d cut %0b half %0b room %0d cost %0d freed %0d cmin %0d",
+           record.number, record.entry, record.target_entry, record.estimates, record.crossed,
+           record.fit_tested, record.fits, record.best_member, record.poorer, record.held,
+           record.parked, record.limited, record.level, record.budget_cut, record.half_delta, record.headroom,
+           record.cost, record.freed, record.smallest_cost);
   $display("CLB plant tput %0.1f power %0.1f W window %0d limit %0d grant %h ack %h req %h",
            clb_last_pair_tput, clb_last_pair_power, pwr_model.window[WIN_FAST],
            pwr_model.cfg.limit[WIN_FAST], u_dut.grant_bus.grant, u_dut.dvfs_bus.fcode_ack,

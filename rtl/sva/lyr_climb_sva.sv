@@ -138,7 +138,7 @@ module lyr_climb_sva
   // steps at the chosen level, new bases, new top, new entry, entry edges,
   // pair codes, pair start
   localparam int unsigned PAIR_W[PAIR_GROUPS] = '{
-      123, NUM_CLUSTERS * FCODE_W, 9, 5, 20, 2 * NUM_CLUSTERS * FCODE_W, 79
+      131, NUM_CLUSTERS * FCODE_W, 9, 5, 20, 2 * NUM_CLUSTERS * FCODE_W, 79
   };
 
   localparam int unsigned PHASE_GROUPS = 11;
