@@ -7,8 +7,13 @@
 // ============================================================================
 // Firmware of the reference plant. The climber's own fields stay at the
 // settings of the specification, and of the limiter only LIMIT, GUARD and
-// LAMBDA_MAX are written.
+// LAMBDA_MAX are written. A draw may name its own compute table and hot
+// zones in its scenario (vf_* keys, hot_zone_mask and therm_floor), and the
+// base table below serves every draw that does not.
 localparam int unsigned DRAW_TOP_ENTRY      = 25;
+localparam int unsigned DRAW_F_STEP         = 5;
+localparam int unsigned DRAW_V_LO           = 40;
+localparam int unsigned DRAW_V_STEP         = 7;
 localparam int unsigned DRAW_START_CODE     = 140;
 localparam int unsigned DRAW_START_WAIT_US  = 30;
 localparam int unsigned DRAW_F_LO           = 128;
@@ -26,13 +31,25 @@ localparam int unsigned DRAW_THERM_HOT      = 1020;
 // ============================================================================
 // Tables and optimum rows
 // ============================================================================
+// Table of the loaded scenario. A fractional voltage step is rounded down,
+// and the small offset keeps a whole product from falling below itself.
 function automatic vf_table_t draw_compute_table();
   vf_table_t entries;
   int        i;
+  int        top;
+  real       f_lo;
+  real       f_step;
+  real       v_lo;
+  real       v_step;
+  top    = int'(u_plant.scenario_real("vf_top_entry", real'(DRAW_TOP_ENTRY)));
+  f_lo   = u_plant.scenario_real("vf_fcode_base", real'(DRAW_F_LO));
+  f_step = u_plant.scenario_real("vf_fcode_step", real'(DRAW_F_STEP));
+  v_lo   = u_plant.scenario_real("vf_vcode_base", real'(DRAW_V_LO));
+  v_step = u_plant.scenario_real("vf_vcode_step", real'(DRAW_V_STEP));
   for (int n = 0; n < VF_ENTRIES; n++) begin
-    i = (n < DRAW_TOP_ENTRY) ? n : DRAW_TOP_ENTRY;
-    entries[n].vcode = VCODE_W'(40 + 7 * i);
-    entries[n].fcode = FCODE_W'(128 + 5 * i);
+    i = (n < top) ? n : top;
+    entries[n].vcode = VCODE_W'(longint'($floor(v_lo + v_step * i + 1.0e-6)));
+    entries[n].fcode = FCODE_W'(longint'($floor(f_lo + f_step * i + 1.0e-6)));
   end
   return entries;
 endfunction
@@ -132,7 +149,7 @@ function automatic void draw_arb_config(input int fixed_code);
   pwr_arb_cfg.ll_guard[RAIL_COMPUTE] = 0;
   pwr_arb_cfg.ll_guard[RAIL_UNCORE]  = 0;
   pwr_arb_cfg.uncore_sel             = PWR_UNCORE_SEL;
-  pwr_arb_cfg.safe_fcode             = DRAW_F_LO;
+  pwr_arb_cfg.safe_fcode             = int'(compute[0].fcode);
   pwr_arb_cfg.safe_vcode[0]          = int'(compute[0].vcode);
   pwr_arb_cfg.safe_vcode[1]          = int'(uncore[0].vcode);
   pwr_arb_cfg.mode                   = MODE_FIXED;
@@ -161,6 +178,30 @@ function automatic void draw_limit_config(input int cap_units);
   pwr_cfg.lambda_max = CLB_LAMBDA_MAX;
 endfunction
 
+// Hot zones of the scenario
+function automatic int draw_hot_mask();
+  return int'(u_plant.scenario_real("hot_zone_mask", 0.0));
+endfunction
+
+task automatic draw_hot_config();
+  therm_config thermal;
+  if (draw_hot_mask() == 0) return;
+  thermal = thm_settings(DRAW_THERM_THRESH, 16, 15, 1, 10,
+                         int'(u_plant.scenario_real("therm_floor", 255.0)), 1023, 4);
+  thm_write(thermal);
+endtask
+
+// Both sensors of each hot cluster, placed in its zone by the reset map
+task automatic draw_hot_force();
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    if (draw_hot_mask() >> c & 1) begin
+      u_plant.u_thermal.force_sensor(2 * c, DRAW_THERM_HOT);
+      u_plant.u_thermal.force_sensor(2 * c + 1, DRAW_THERM_HOT);
+    end
+  end
+  note($sformatf("zones of mask 0x%02h held hot", draw_hot_mask()));
+endtask
+
 // Enable in fixed mode at the start code, wait for RUNNING and 30 µs, then
 // commit the first mode
 task automatic draw_setup(input string name, input int first_mode, input int start_code =
@@ -173,7 +214,7 @@ task automatic draw_setup(input string name, input int first_mode, input int sta
   compute = draw_compute_table();
   program_vf_tables(compute, draw_uncore_table());
   draw_arb_config(start_code);
-  set_safe(FCODE_W'(DRAW_F_LO), compute[0].vcode, VCODE_W'(40));
+  set_safe(compute[0].fcode, compute[0].vcode, VCODE_W'(40));
 
   clb_write_mode(MODE_FIXED);
   apb_write_ok(ADDR_TIMEBASE, (32'(CLB_EPOCH_US) << TIMEBASE_EPOCH_LSB) |
@@ -198,7 +239,9 @@ task automatic draw_setup(input string name, input int first_mode, input int sta
   prx_write_config(prx_cfg);
 
   draw_limit_config(int'(u_plant.scenario_real("cap_units", 262143.0)));
+  draw_hot_config();
   pwr_commit(pwr_cfg);
+  draw_hot_force();
 
   pwr_monitor_on = 1'b1;
   pwr_enable();
@@ -242,24 +285,27 @@ endtask
 // ============================================================================
 // Steady draws
 // ============================================================================
-task automatic test_draw_steady(input string name);
+// The row's figures carry the draw's name and the tag
+task automatic test_draw_steady(input string name, input int start_code = DRAW_START_CODE,
+                                input string tag = "");
   draw_optimum_t optimum;
   load_scenario({"dv/tests/cases/", name, ".scn"});
   draw_read_optimum(name, optimum);
   if (!optimum.found) return;
-  draw_setup(name, MODE_CLIMB);
-  draw_judge(name, optimum);
+  draw_setup(name, MODE_CLIMB, start_code);
+  draw_judge(name, optimum, tag);
   clb_finish_checks(CLB_HOLD_EPOCHS / 2 - 2);
 endtask
 
-// Thirty epochs of another mode, then cap-and-climb
-task automatic test_draw_from_mode(input string name, input int first_mode, input string tag);
+// Some epochs of another mode, thirty unless given, then cap-and-climb
+task automatic test_draw_from_mode(input string name, input int first_mode, input string tag,
+                                   input int epochs = DRAW_OTHER_EPOCHS);
   draw_optimum_t optimum;
   load_scenario({"dv/tests/cases/", name, ".scn"});
   draw_read_optimum(name, optimum);
   if (!optimum.found) return;
   draw_setup(name, first_mode);
-  clb_wait_epochs(DRAW_OTHER_EPOCHS);
+  clb_wait_epochs(epochs);
   clb_enter_mode(MODE_CLIMB);
   draw_judge(name, optimum, tag);
   clb_finish_checks(CLB_HOLD_EPOCHS / 2 - 2);
@@ -531,6 +577,14 @@ task automatic run_draw_test(input string full_name, output bit found);
     "climb_draw_hetero_safe":          test_draw_event("climb_draw_hetero", DRAW_SAFE,
                                                        DRAW_SAFE_EPOCHS * CLB_EPOCH_US,
                                                        "_after_safe");
+    "climb_draw_compute_wide_fixed80": test_draw_steady("climb_draw_compute_wide", 80,
+                                                        "_fixed80");
+    "climb_draw_hetero_wide_from_effic":
+                                       test_draw_from_mode("climb_draw_hetero_wide", MODE_EFFIC,
+                                                           "_from_effic");
+    "climb_draw_hetero_hot_from_thermal":
+                                       test_draw_from_mode("climb_draw_hetero_hot", MODE_THERMAL,
+                                                           "_from_thermal", 6);
     default:                           found = 1'b0;
   endcase
 endtask

@@ -20,7 +20,9 @@ Scenarios of the reference plant (climb_draw_*.scn, cap in cap_units) go to
 climb_draw_optimum.tsv instead. Their optimum is found exactly: at each usable
 entry of the draw table every cluster takes an integer code from F_LO up to
 the entry's fcode, with the rail at the entry's voltage, and the best sum
-of throughput with 20 W + sum of C*V^2*f at most 99.5 % of the cap wins.
+of throughput with 20 W + sum of C*V^2*f at most 99.5 % of the cap wins. The
+compute table is the one the scenario names (vf_* keys), and a cluster whose
+zone is held hot (hot_zone_mask) takes no code above therm_floor.
 """
 
 import argparse
@@ -270,16 +272,21 @@ def table_row(name, clusters, values, best):
 # ----------------------------------------------------------------------------
 # Reference plant draws
 # ----------------------------------------------------------------------------
-# Draw table of the testbench, F_LO, the power unit at GAIN 0x4000 and the
-# share of the cap that the optimum may use
-DRAW_TOP_ENTRY = 25
-DRAW_F_LO = 128
+# Draw table keys and their values when a scenario leaves them out, the
+# power unit at GAIN 0x4000 and the share of the cap that the optimum may use
+DRAW_TABLE_KEYS = {"vf_fcode_base": 128, "vf_fcode_step": 5, "vf_vcode_base": 40,
+                   "vf_vcode_step": 7, "vf_top_entry": 25}
+DRAW_ZONE_KEYS = {"hot_zone_mask": 0, "therm_floor": 255}
 DRAW_GAIN = 0x4000
 DRAW_CAP_SHARE = 0.995
 
 
-def draw_entry(i):
-    return 40 + 7 * min(i, DRAW_TOP_ENTRY), 128 + 5 * min(i, DRAW_TOP_ENTRY)
+# A fractional voltage step is rounded down, with a small offset so that a
+# whole product is never rounded below itself
+def draw_entry(values, i):
+    i = min(i, int(values["vf_top_entry"]))
+    vcode = int(values["vf_vcode_base"] + values["vf_vcode_step"] * i + 1e-6)
+    return vcode, int(values["vf_fcode_base"] + values["vf_fcode_step"] * i)
 
 
 def draw_unit_w(values):
@@ -299,19 +306,24 @@ def draw_optimum(clusters, values):
     if any(c != int(c) for c in ceff):
         sys.exit("reference plant draws need whole nF")
     ceff = [int(c) for c in ceff]
+    for key, default in {**DRAW_TABLE_KEYS, **DRAW_ZONE_KEYS}.items():
+        values.setdefault(key, default)
+    f_lo = draw_entry(values, 0)[1]
+    hot = int(values["hot_zone_mask"])
     cap_w = values["cap_units"] * draw_unit_w(values) * DRAW_CAP_SHARE
     best = None
-    for entry in range(DRAW_TOP_ENTRY + 1):
-        vcode, top = draw_entry(entry)
+    for entry in range(int(values["vf_top_entry"]) + 1):
+        vcode, top = draw_entry(values, entry)
         v = draw_volts(values, vcode)
         budget = int(np.floor((cap_w - values["uncore_w"]) * 100.0 / (v * v) + 1e-9))
-        if budget < DRAW_F_LO * sum(ceff):
+        if budget < f_lo * sum(ceff):
             continue
-        codes = np.arange(DRAW_F_LO, top + 1)
         # value[k]: best throughput with sum of C*f at most k; choice per cluster
         value = np.zeros(budget + 1)
         choices = []
         for c, cl in enumerate(clusters):
+            high = min(top, int(values["therm_floor"])) if hot >> c & 1 else top
+            codes = np.arange(f_lo, max(f_lo, high) + 1)
             gains = np.minimum(codes / 100.0 * cl["opc"], cl["mem"])
             after = np.full(budget + 1, -np.inf)
             pick = np.zeros(budget + 1, dtype=int)
@@ -340,7 +352,7 @@ def draw_optimum(clusters, values):
 
 def draw_columns():
     columns = ["scenario", "cap_units", "unit_w", "uncore_w", "vmap_low_code", "vmap_low_v",
-               "vmap_high_code", "vmap_high_v"]
+               "vmap_high_code", "vmap_high_v", *DRAW_TABLE_KEYS, *DRAW_ZONE_KEYS]
     for key in ("ceff", "opc", "mem"):
         columns += [f"{key}{c}" for c in range(NUM_CLUSTERS)]
     columns += ["opt_tput", "opt_entry", "opt_volts", "opt_power_w"]
@@ -353,6 +365,7 @@ def draw_row(name, clusters, values, best):
     row = [name, values["cap_units"], draw_unit_w(values), values["uncore_w"],
            values["vmap_low_code"], values["vmap_low_v"], values["vmap_high_code"],
            values["vmap_high_v"]]
+    row += [values[key] for key in (*DRAW_TABLE_KEYS, *DRAW_ZONE_KEYS)]
     for key in ("ceff", "opc", "mem"):
         row += [cl[key] for cl in clusters]
     row += [round(value, 3), entry, round(volts, 5), round(power, 3)] + fcodes
