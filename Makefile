@@ -84,7 +84,7 @@ lint: lint-verilator lint-slang
 test:
 	$(MAKE) --no-print-directory -j2 -Otarget regress vtest
 
-# Climber targets at their second and third seeds (not part of CI)
+# Climber targets at other LFSR seeds (not part of CI)
 test-seeds:
 	$(MAKE) --no-print-directory regress REGRESS_LIST="$(SEEDS_LIST)" TEST_DIR=$(BUILD)/seeds
 

@@ -44,10 +44,11 @@ localparam int unsigned CLB_PAIRS_ENTRY_LSB    = 24;
 localparam int unsigned CLB_STATUS_PARKED_LSB  = 24;
 localparam int          CLB_FAULTED_CLUSTER    = 3;
 
-// LFSR seeds of the seed rows: the shipped reset value and two others. A row
-// named <test>_seed2 or <test>_seed3 runs with the second or third, and
-// +CLB_SEED=<hex> sets any other for a run by hand.
-localparam int unsigned CLB_SEEDS [3]          = '{'hACE1, 'h5A3C, 'h1D87};
+// LFSR seeds of the seed rows: the shipped reset value and five others. A row
+// named <test>_seed<n> runs with the n-th (2 to 6), and +CLB_SEED=<hex> sets
+// any other for a run by hand.
+localparam int unsigned CLB_SEEDS [6]          = '{'hACE1, 'h5A3C, 'h1D87, 'h3B5D, 'hC4A7,
+                                                   'h7E21};
 
 int    clb_seed;
 string clb_seed_tag;
@@ -1738,7 +1739,7 @@ function automatic string clb_take_seed(input string name);
   length = name.len();
   if (length > 6 && name.substr(length - 6, length - 2) == "_seed") begin
     index = name.getc(length - 1) - "1";
-    if (index >= 1 && index < 3) begin
+    if (index >= 1 && index < $size(CLB_SEEDS)) begin
       clb_seed     = CLB_SEEDS[index];
       clb_seed_tag = name.substr(length - 6, length - 1);
       return name.substr(0, length - 7);

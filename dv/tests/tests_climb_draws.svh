@@ -266,7 +266,7 @@ task automatic draw_judge(input string name, input draw_optimum_t optimum, input
   clb_pair_hold(CLB_OPT_EPOCHS, CLB_HOLD_EPOCHS, at_tput, low_tput, pairs);
   note($sformatf("optimum %0.1f ops/ns at entry %0d, %0.1f W; %0d pairs after epoch %0d",
                  optimum.tput, optimum.entry, optimum.power_w, pairs, CLB_OPT_EPOCHS));
-  clb_judge_hold({name, tag}, optimum.tput, at_tput, low_tput, pairs);
+  clb_judge_hold({name, tag, clb_seed_tag}, optimum.tput, at_tput, low_tput, pairs);
   clb_print_bases(name);
 endtask
 
