@@ -83,6 +83,7 @@ module tb_climb;
   int          opc          [NUM_CLUSTERS];
   int          mem          [NUM_CLUSTERS];
   int          weight       [NUM_CLUSTERS];
+  bit          power_linear [NUM_CLUSTERS];
   int          lock_min;
   int          lock_max;
   bit          fault_next   [NUM_CLUSTERS];
@@ -208,7 +209,8 @@ module tb_climb;
       sum = 500;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         code = longint'(dvfs_bus.fcode_ack[c]);
-        code = ((code * code * code) >> 12) * weight[c] / 16 + $urandom_range(power_noise);
+        code = (power_linear[c] ? code : (code * code * code) >> 12) * weight[c] / 16 +
+               $urandom_range(power_noise);
         if (code > PWR_MAX) code = PWR_MAX;
         proxy_bus.cluster_pwr[c] <= pwr_t'(code);
         sum += code;
@@ -1680,6 +1682,201 @@ module tb_climb;
     expect_count("stops inside the computation", in_computation, 600 / stride);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Limited steps down
+  // --------------------------------------------------------------------------
+  // Cluster 0 lies below every λ used here. Its power is linear in its code,
+  // so that its cost per code is n·WEIGHT/16 at any gap and the room can be
+  // placed against one step of it. Cluster 1 is cheaper and asks while λ lies
+  // below its ratio. Clusters 2 to 7 are memory-bound below F_LO and sit there.
+  localparam int LIM_SUBJECT = 0;
+  localparam int LIM_ASKER   = 1;
+
+  int lim_step;
+  int lim_dir;
+  int lim_cases [string];
+
+  // The room is the current term with ILIMIT 16 and no current, so that
+  // H = 16·n·(VOLTS/512)·(GAIN/32768), or the power term while telemetry
+  // is stale
+  task automatic limited_room(input int volts, input int gain, input bit stale);
+    voltage_value = volts;
+    stale_value   = stale;
+    cfg_bus.telem_cfg.gain[RAIL_COMPUTE] <= 16'(gain);
+  endtask
+
+  // Both clusters climb to a ceiling of 160, cluster 1 held at 90 by its
+  // thermal ceiling. The ceiling leaves cluster 0 with k_min and no direction.
+  task automatic limited_start(input int lambda);
+    set_cluster(LIM_SUBJECT, 2, 1_000_000, 64);
+    power_linear[LIM_SUBJECT] = 1'b1;
+    set_cluster(LIM_ASKER, 10, 1_000_000, 16);
+    for (int c = 2; c < NUM_CLUSTERS; c++) set_cluster(c, 8, 300, 10);
+    power_noise   = 0;
+    current_value = 0;
+    staged_limit  = default_limit();
+    staged_limit.ilimit = sample_t'(16);
+    limited_room(512, 'h8000, 1'b1);
+    ceiling_value          = 160;
+    therm_value[LIM_ASKER] = 90;
+    start(MODE_CLIMB);
+    lambda_value = 20;
+    wait_pairs(10);
+    ceiling_value = 255;
+    lambda_value  = lambda;
+    lim_step      = model.step[LIM_SUBJECT];
+    lim_dir       = model.last_dir[LIM_SUBJECT];
+    lim_cases.delete();
+  endtask
+
+  task automatic limited_expect(input string what, input longint seen, input longint expected);
+    if (seen != expected) error($sformatf("%s is %0d, section 14.7.7 gives %0d", what, seen, expected));
+  endtask
+
+  function automatic void limited_count(input string what);
+    if (!lim_cases.exists(what)) lim_cases[what] = 0;
+    lim_cases[what]++;
+  endfunction
+
+  // One pair of cluster 0 against section 14.7.7. The step of a price step
+  // down follows section 14.5.4 from the step and direction after the last
+  // pair, and the limit halves it again.
+  task automatic limited_pair();
+    climb_pair_record record;
+    int     c;
+    int     delta;
+    int     k_min;
+    int     k_max;
+    int     k;
+    int     expected_base;
+    int     expected_step;
+    bit     flip;
+    bit     price_down;
+    bit     expected_limited;
+    longint slack;
+    longint one_step;
+
+    wait_pairs(1);
+    record   = model.records[$];
+    c        = LIM_SUBJECT;
+    delta    = (model.job_cfg.delta == 0) ? 1 : model.job_cfg.delta;
+    k_min    = (model.job_cfg.step_min < 1) ? 1 : model.job_cfg.step_min;
+    k_max    = (model.job_cfg.step_max < k_min) ? k_min : model.job_cfg.step_max;
+    slack    = longint'(model.room) - longint'(model.asks);
+    one_step = longint'(model.next_cost[c]) * longint'(delta);
+    price_down       = model.job_cfg.mode == 1 && record.elastic[c] && model.move[c] < 0;
+    expected_limited = price_down && !model.up_priced && slack >= one_step;
+    if ($test$plusargs("TRACE_PAIRS")) begin
+      note($sformatf("limit: pair %0d base %0d>%0d k %0d>%0d room %0d asks %0d step cost %0d priced up %0b limited %0b",
+                     record.number, record.base_before[c], record.base_after[c], lim_step,
+                     record.step[c], model.room, model.asks, one_step, model.up_priced,
+                     record.limited[c]));
+    end
+    if (record.limited[c] != expected_limited) begin
+      error($sformatf("pair %0d: cluster 0 limited %0b, section 14.7.7 gives %0b", record.number,
+                      record.limited[c], expected_limited));
+    end
+
+    if (price_down) begin
+      flip = lim_dir != -1 && lim_dir != climb_model::DIR_NONE;
+      k    = (lim_dir == -1) ? 2 * lim_step : flip ? lim_step >> 1 : lim_step;
+      k = (k < k_min) ? k_min : (k > k_max) ? k_max : k;
+      if (expected_limited) begin
+        expected_base = record.base_before[c] - delta;
+        expected_step = (k >> 1 < k_min) ? k_min : k >> 1;
+      end else begin
+        expected_base = record.base_before[c] - k * delta;
+        expected_step = k;
+      end
+      if (expected_base > model.cross_limit[c]) expected_base = model.cross_limit[c];
+      if (expected_base < model.job_cfg.f_lo) expected_base = model.job_cfg.f_lo;
+      wait_cycles(2);
+      limited_expect($sformatf("pair %0d cluster 0 base after a price step down", record.number),
+                     climb_bus.base[c], expected_base);
+      limited_expect($sformatf("pair %0d cluster 0 CLIMB_STEP after a price step down", record.number),
+                     climb_bus.step[c], expected_step);
+      limited_expect($sformatf("pair %0d cluster 0 direction after a price step down", record.number),
+                     model.last_dir[c], flip ? climb_model::DIR_NONE : -1);
+
+      if (expected_limited && lim_step >= 2) limited_count("limited");
+      if (expected_limited && slack == one_step) limited_count("edge");
+      if (!model.up_priced && slack == one_step - 1) limited_count("below edge");
+      if (!expected_limited && !model.up_priced && lim_dir == -1 && model.room >= one_step &&
+          slack < one_step) begin
+        limited_count("asks");
+      end
+      if (!expected_limited && model.up_priced && slack >= one_step && k >= 2) begin
+        limited_count("crossing");
+      end
+    end
+    lim_step = model.step[c];
+    lim_dir  = model.last_dir[c];
+  endtask
+
+  task automatic limited_pairs(input int count);
+    repeat (count) limited_pair();
+  endtask
+
+  function automatic int limited_seen(input string what);
+    return lim_cases.exists(what) ? lim_cases[what] : 0;
+  endfunction
+
+  // Grown by full steps with no room, then limited once the power term
+  // leaves far more than one step unused and nothing asks
+  task automatic test_limited_step();
+    limited_start(3000);
+    limited_room(0, 'h8000, 1'b0);
+    limited_pairs(3);
+    limited_room(512, 'h8000, 1'b1);
+    limited_pairs(5);
+    expect_count("limited steps after a step of 2 or more", limited_seen("limited"), 3);
+  endtask
+
+  // Room of 1.5 steps of cluster 0, which cluster 1's asks exceed, so the
+  // step doubles in full. Cluster 1 is then held at its base and asks
+  // nothing, and the same room limits the step.
+  task automatic test_limited_step_asks();
+    limited_start(1100);
+    therm_value[LIM_ASKER] = 255;
+    limited_room(768, 'h8000, 1'b0);
+    limited_pairs(3);
+    therm_value[LIM_ASKER] = model.base[LIM_ASKER];
+    limited_pairs(4);
+    expect_count("doubled steps with the asks over the room", limited_seen("asks"), 2);
+    expect_count("limited steps after a step of 2 or more", limited_seen("limited"), 1);
+  endtask
+
+  // Limited while cluster 1 is held, then cluster 1 climbs past the entry
+  // with equal estimates, so its crossing passes the λ test and cluster 0
+  // takes its full step
+  task automatic test_limited_step_crossing();
+    limited_start(1100);
+    limited_room(0, 'h8000, 1'b0);
+    limited_pairs(2);
+    limited_room(512, 'h8000, 1'b1);
+    limited_pairs(2);
+    therm_value[LIM_ASKER] = 255;
+    est_stretch = 0;
+    for (int n = 0; n < 8 && limited_seen("crossing") == 0; n++) limited_pair();
+    est_stretch = 1;
+    expect_count("limited steps after a step of 2 or more", limited_seen("limited"), 1);
+    expect_count("full steps beside a crossing up that passed its λ test", limited_seen("crossing"), 1);
+  endtask
+
+  // R − A on one step of cluster 0 and one below it. Nothing asks, and a
+  // GAIN_C of 0x7FFF takes exactly one unit off the room.
+  task automatic test_limited_step_edge();
+    limited_start(3000);
+    limited_room(0, 'h8000, 1'b0);
+    limited_pairs(2);
+    for (int n = 0; n < 4; n++) begin
+      limited_room(512, (n % 2 == 0) ? 'h7FFF : 'h8000, 1'b0);
+      limited_pair();
+    end
+    expect_count("limited steps with R - A on one step", limited_seen("edge"), 2);
+    expect_count("full steps with R - A one below it", limited_seen("below edge"), 2);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "climb_unit_cap":      test_cap();
@@ -1707,6 +1904,10 @@ module tb_climb;
       "climb_unit_cross_fit_elastic": test_cross_fit_elastic();
       "climb_unit_cross_current":  test_cross_current();
       "climb_unit_stop_phases":    test_stop_phases();
+      "climb_unit_limited_step":   test_limited_step();
+      "climb_unit_limited_step_asks": test_limited_step_asks();
+      "climb_unit_limited_step_crossing": test_limited_step_crossing();
+      "climb_unit_limited_step_edge": test_limited_step_edge();
       default: error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1783,6 +1984,7 @@ module tb_climb;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       set_cluster(c, 4 + c % 4, (c % 3 == 0) ? 700 : 1_000_000, 10 + 2 * c);
       therm_value[c] = 255;
+      power_linear[c] = 1'b0;
       fault_next[c]  = 1'b0;
       busy_left[c]   = 0;
       target[c]      = UNIT_SAFE_FCODE;
