@@ -102,7 +102,9 @@ module lyr_plant_cluster
     if (work_total >= WORK_WRAP) begin
       work_total = work_total - WORK_WRAP;
     end
-    work_count <= WORK_W'($rtoi(work_total));
+    // Truncated through 64 bits, because $rtoi gives a 32-bit integer and a
+    // count of 2^31 or more lies outside it (Verilator then returns 2^31)
+    work_count <= WORK_W'(longint'($floor(work_total)));
   end
 
   // --------------------------------------------------------------------------
