@@ -1782,7 +1782,7 @@ module tb_climb;
       k    = (lim_dir == -1) ? 2 * lim_step : flip ? lim_step >> 1 : lim_step;
       k = (k < k_min) ? k_min : (k > k_max) ? k_max : k;
       if (expected_limited) begin
-        expected_base = record.base_before[c] - delta;
+        expected_base = record.base_before[c];
         expected_step = (k >> 1 < k_min) ? k_min : k >> 1;
       end else begin
         expected_base = record.base_before[c] - k * delta;
