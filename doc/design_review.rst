@@ -763,3 +763,19 @@ changes the specification.
        climber's pull-down ceiling is the limiter ceiling less δ (section
        14.2). Applied at every λ it failed seven other rows.
      - ``climb_r20_from_thermal``, ``climb_unit_stale_estimates``.
+   * - M5
+     - Steady workloads under a binding cap in cap-and-climb mode (the
+       reference plant's random draw 12, the compute draw after a cap raise
+       at six LFSR seeds, a compute draw on a wider table from fixed mode).
+       Every cluster asked a step that the headroom could not take, λ rose
+       for 15 to 25 pairs, and once it passed the poorest cluster's ratio
+       that cluster stepped down with doubling steps to F_LO while the power
+       it freed stayed unused and λ fell only a fraction of its error a pair
+       (94.1 to 96.4 % in pairs after epoch 60).
+     - High
+     - A price step down is not taken, and its step size is halved, when no
+       crossing up passed its λ test and the headroom left after the asks
+       covers one δ step of the cluster (section 14.7.7). Without the
+       crossing exemption the exchange scenario fell to 94.9 %.
+     - ``climb_unit_limited_step*``, ``climb_draw_random12``,
+       ``climb_draw_compute_cap_raise*``, ``climb_draw_compute_wide_fixed80``.
