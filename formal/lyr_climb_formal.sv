@@ -62,6 +62,7 @@ module lyr_climb_formal
     input fcode_t [NUM_CLUSTERS-1:0] pair_down,
     input logic   [    VF_IDX_W-1:0] pair_entry,
     input logic   [NUM_CLUSTERS-1:0] pair_parked,
+    input logic   [NUM_CLUSTERS-1:0] pair_limited,
     input logic                      pair_cut,
     input logic                      pair_half
 );

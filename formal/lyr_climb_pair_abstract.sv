@@ -29,6 +29,13 @@ module lyr_climb_pair
     input logic        [            19:0] spread_delta,
     input logic        [NUM_CLUSTERS-1:0] parked_now,
     input fcode_t      [NUM_CLUSTERS-1:0] clamp,
+    input logic                           effic,
+    input logic        [NUM_CLUSTERS-1:0] elastic,
+    input cost_t       [NUM_CLUSTERS-1:0] cost,
+    input logic        [       PWR_W+1:0] asks,
+    input logic                           pass_up,
+    input logic signed [       PWR_W+2:0] room,
+    output logic       [NUM_CLUSTERS-1:0] limited,
 
     // Limits, tables and settings
     input move_t     [NUM_CLUSTERS-1:0] move,
@@ -66,6 +73,7 @@ module lyr_climb_pair
   assign down_next  = lyr_climb_formal.pair_down;
   assign entry      = lyr_climb_formal.pair_entry;
   assign parked     = lyr_climb_formal.pair_parked;
+  assign limited    = lyr_climb_formal.pair_limited;
   assign budget_cut = lyr_climb_formal.pair_cut;
   assign half_delta = lyr_climb_formal.pair_half;
 
@@ -133,6 +141,6 @@ module lyr_climb_pair
   logic unused_inputs;
   assign unused_inputs = ^{chosen, chosen_sum, headroom, any_rise, spread_delta, parked_now,
                            clamp, move, top, f_hi, f_lo, held_top, usable, top_entry,
-                           delta_code, grant};
+                           delta_code, grant, effic, elastic, cost, asks, pass_up, room};
 
 endmodule

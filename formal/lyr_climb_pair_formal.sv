@@ -27,6 +27,12 @@ module lyr_climb_pair_formal
     input logic        [            19:0] spread_delta,
     input logic        [NUM_CLUSTERS-1:0] parked_now,
     input fcode_t      [NUM_CLUSTERS-1:0] clamp,
+    input logic                           effic,
+    input logic        [NUM_CLUSTERS-1:0] elastic,
+    input cost_t       [NUM_CLUSTERS-1:0] cost,
+    input logic        [       PWR_W+1:0] asks,
+    input logic                           pass_up,
+    input logic signed [       PWR_W+2:0] room,
 
     // Limits, tables and settings
     input move_t     [NUM_CLUSTERS-1:0] move,
@@ -190,6 +196,8 @@ module lyr_climb_pair_formal
   logic                      budget_cut;
   logic                      half_delta;
 
+  logic [NUM_CLUSTERS-1:0] limited;
+
   lyr_climb_pair #(
       .SLOT_W  (SLOT_W),
       .SUM_W   (SUM_W),
@@ -210,6 +218,13 @@ module lyr_climb_pair_formal
       .spread_delta(spread_delta),
       .parked_now  (parked_now),
       .clamp       (clamp),
+      .effic       (effic),
+      .elastic     (elastic),
+      .cost        (cost),
+      .asks        (asks),
+      .pass_up     (pass_up),
+      .room        (room),
+      .limited     (limited),
       .move        (move),
       .top         (top),
       .f_hi        (f_hi),
