@@ -245,12 +245,12 @@ requirements' figures.
 | Worst setup slack at 400 MHz, slow corner, per unit, after synthesis, at `SYNTH_SEED` 0 / 1 / 2 / 3 | u_climb 180.7 / 183.3 / 159.9 / 125.8, u_proxy 247.5 / 287.8 / 257.7 / 282.4, u_limit 250.6 / 277.7 / 133.4 / 262.3, u_dvfs 54.3 / 130.4 / 149.2 / 160.0, u_regs 443.6 / 412.0 / 400.6 / 460.4, u_therm 414.3 / 437.3 / 434.5 / 398.6, u_timebase 360.4 / 362.7 / 361.1 / 273.9, u_log 462.5 / 354.5 / 177.4 / 396.8, u_arb 460.2 / 423.9 / 275.5 / 430.8, u_telem 543.3 / 621.7 / 589.0 / 633.6, u_droop 1048.8 / 926.6 / 1003.2 / 979.0, ports 737.9 / 554.3 / 741.7 / 684.9 ps | positive; u_climb at least +100 ps | `make synth` |
 | Flops per unit | u_climb 9177, u_regs 4996, u_log 4833 (and both RAM macros), u_proxy 3419, u_dvfs 1477, u_therm 1233, u_arb 1206, u_limit 1011, u_droop 525, u_telem 358, u_timebase 59 (28,294 in all) | none given | `make synth` |
 | Enable census against synthesized flops | u_proxy equal; u_limit 10 and u_climb 80 flops fewer in synthesis at every seed, each listed with its cause in `syn/flop_census.tsv` (the climber's sign and slot twins as ranges, 77 to 87) | every difference listed | `make synth` |
-| Layout, whole block, ASAP7, 400 MHz, after route, RTL of commit 1f67ebb (unchanged since) | die 51,445 µm², core 50,487 µm², utilization 47.3 %, 173,796 cells, 28,286 flops, 2 macros | none given | `make pnr` |
-| Routed setup and hold slack, same layout | setup WNS +440.1 ps at WC, hold WNS +17.5 ps at BC; setup +805.9 ps at BC, hold +54.0 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
-| Hold buffers inserted by the layout, same layout | 132: 33 flop to flop, 98 flop to RAM macro, 1 from the port `freq_ack` | none given | `make pnr` |
+| Layout, whole block, ASAP7, 400 MHz, after route, a new run on the RTL of commit d99a7aa (unchanged since); no ECO or metal-change script exists | die 51,820 µm², core 50,864 µm², utilization 47.2 %, 174,444 cells, 28,294 flops, 2 macros | none given | `make pnr` |
+| Routed setup and hold slack, same layout | setup WNS +412.2 ps at WC, hold WNS +16.0 ps at BC; setup +785.9 ps at BC, hold +40.4 ps at WC; TNS 0 at every corner; 0 unrouted nets, 0 router DRC violations | no negative slack at either corner | `make pnr` |
+| Hold buffers inserted by the layout, same layout | 188: 31 flop to flop, 80 flop to RAM macro, 77 from the port bus `act_count` | none given | `make pnr` |
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
-| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (2 s), `droop_hysteresis_boundary` (1,037 s), `gls_safe_point` (1,465 s) and `gls_climb_pairs` (1,885 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 36 minutes beside a CI run on the same machine | every row passes | `make pnr GLS_JOBS=4` |
-| Power after route, flow's default activity, same layout | 19.50 mW at WC, 29.90 mW at BC | none given | `make pnr` |
+| Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (5 s), `droop_hysteresis_boundary` (912 s), `gls_safe_point` (1,244 s) and `gls_climb_pairs` (1,610 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 35 minutes beside other runs on the same machine | every row passes | `make pnr GLS_JOBS=4` |
+| Power after route, flow's default activity, same layout | 19.30 mW at WC, 29.60 mW at BC | none given | `make pnr` |
 | Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,302 of 1,337), 97.3 % branches (1,398 of 1,437), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
 | Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 705 s of CPU and 453 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
