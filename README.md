@@ -95,8 +95,9 @@ in [formal/README.rst](formal/README.rst).
   power and the present compute current with step-ups halved until they fit,
   parked clusters reported, adaptive step sizes that do not grow after a
   budget cut, price steps down left untaken while the headroom left after the
-  asks covers one step and no crossing up waits, anti-windup against the other ceilings, bases held δ below
-  an active limiter ceiling while λ is at its floor, and every pair-end
+  asks covers one step and no crossing up passes its λ test, anti-windup
+  against the other ceilings, bases held δ below an active limiter ceiling
+  while λ is at its floor, and every pair-end
   product on one time-shared 16×16 multiplier of two stages. One set of
   firmware settings, the reset values, serves every workload class, cap and
   LFSR seed
