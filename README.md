@@ -208,7 +208,7 @@ requirements' figures.
 
 | Figure | Measured | Target | Target run |
 | --- | --- | --- | --- |
-| Regression in the simulator | 300 of 310 rows pass; the other 10 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps`, `climb_unit_cross_current` and three `climb_draw_*` rows; the 28 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
+| Regression in the simulator | 308 of 317 rows pass; the other 9 are the known failures `climb_r17_inside_entry`, `climb_r19_cap_cut`, `climb_r21_never_fits`, `climb_r22_falling_knee_steep`, `climb_r25_knee_member`, `climb_r27_settled_steps`, `climb_unit_cross_current`, `climb_draw_hetero_from_effic` and `climb_draw_hetero_hot_from_thermal`; the 33 rows of `dv/seeds.list` all pass | all pass | `make test`, `make test-seeds` |
 | Regression rows in Verilator (`dv/vtest.list`), built with coverage | 76 of 76 rows pass: every droop and thermal row, the directed test of every cover point, a one-cycle reset in mid-traffic and short rows of every other unit | all pass | `make test` |
 | Stretch latency after a droop crossing, worst over every top-level row (`droop_random_1` to `_3`: 4,681 crossings) | 2 cycles | at most 4 | `make test` |
 | Throttle pins after the compute overcurrent alert, worst over every top-level row | 2 cycles | at most 4 | `make test` |
@@ -252,13 +252,13 @@ requirements' figures.
 | Routed netlist against the RTL, same layout | proved equal, RAM macros compared at their pins | proved | `make pnr` |
 | Gate-level rows from unknown flop values, same layout (`dv/gls/gls.list`, four at a time) | `smoke` (5 s), `droop_hysteresis_boundary` (912 s), `gls_safe_point` (1,244 s) and `gls_climb_pairs` (1,610 s) pass with no X on any output after reset and no difference from the RTL; the whole `make pnr` took 35 minutes beside other runs on the same machine | every row passes | `make pnr GLS_JOBS=4` |
 | Power after route, flow's default activity, same layout | 19.30 mW at WC, 29.60 mW at BC | none given | `make pnr` |
-| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,302 of 1,337), 97.3 % branches (1,398 of 1,437), every cover point hit | 90 %, every cover point | `make test` |
+| Line, branch and cover-point coverage of the RTL over the Verilator rows of CI, after the exclusions of `dv/coverage_waivers.tsv` | 97.4 % lines (1,305 of 1,340), 97.2 % branches (1,401 of 1,441), every cover point hit | 90 %, every cover point | `make test` |
 | Line, branch and cover-point coverage over every regression row and `dv/seeds.list` | not run on this tree; on the previous tree (291 rows) 98.6 % lines, 98.3 % branches, every one of the 74 cover points hit | 90 %, every cover point | `make coverage` |
-| Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 705 s of CPU and 453 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
-| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 40 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 47; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history | every row killed or proved equivalent, at most two waived | `make mutants` |
-| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 18 min 58 s (8,540 s of user CPU): regression 300 of 310 with the 10 known failures, Verilator rows 76 of 76 with the coverage gate met (4,006 s of CPU), proofs 38 of 38, mutants 40 killed and 6 equivalent of 47; run on this tree less the README's CI lines | within 30 minutes | `.ci/run` |
-| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | not run on this tree. An earlier tree passed in 64 min 16 s; its 8-core run took 7,628 s of user CPU against 8,540 s on this tree, 12 % more, which gives about 72 minutes | within 90 minutes | `.ci/run` |
-| RTL size | 17,071 lines in 72 files, plus 4,888 lines of bound checkers | 16,000 to 20,000 (a guide) | |
+| Proofs (`formal/properties.list`) | 38 of 38 pass: 36 unbounded by induction or PDR, among them `voltage_first` for each of the eight clusters, `one_in_flight`, `request_effective` (every request's effective code against the VCO state seen at the pins, cluster 0), the collector's order, drop rule, round-robin service, 12-cycle service bound and ready in reset, `pair_in_entry` and `pair_entry` for the climber's pair stage, the facts they assume proved on the climber (`pair_schedule`, `pair_table`, `pair_usable`, `pair_tops`, `pair_held`) and on the register file (`table_legal`, `table_held`), and `request_in_entry` for the climber's request selection; `second_code` and `pair_start` are reach checks within depths 40 and 214. 874 s of CPU and 469 s of wall time inside a CI run on 8 cores | all pass | `make formal` |
+| Mutants (deliberate test bugs, `dv/mutants/mutants.tsv`) | 45 killed, 6 proved equivalent (5 by eqy, M031 by a SymbiYosys miter of the proxy), 1 waived as equivalent (M044), of 52; every unit has three rows or more except the RAM wrapper (two); M055, M056 and M058 sit in the crossing fit's poorer-cluster test (every cluster counted, the ratio sign inverted, the elasticity condition dropped), M057 in λ's sign history, M059 to M063 in the limited steps down (crossing exemption dropped, the compare made strict, the full step always taken, the elasticity condition dropped, the step-size halving skipped) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| CI run of `.ci/run` on 8 cores, clean clone, empty HOME | passes in 20 min 28 s (8,700 s of user CPU): regression 308 of 317 with the 9 known failures, Verilator rows 76 of 76 with the coverage gate met (4,198 s of CPU), proofs 38 of 38, mutants 45 killed and 6 equivalent of 52; run on this tree less the README's CI and layout lines | within 30 minutes | `.ci/run` |
+| CI run of `.ci/run` on 2 cores (`taskset`, `nproc` 2), clean clone, empty HOME, the other six cores idle but for a few short rows | not run on this tree. An earlier tree passed in 64 min 16 s; its 8-core run took 7,628 s of user CPU against 8,700 s on this tree, 14 % more, which gives about 73 minutes | within 90 minutes | `.ci/run` |
+| RTL size | 17,122 lines in 72 files, plus 4,888 lines of bound checkers | 16,000 to 20,000 (a guide) | |
 
 ## Known issues
 
